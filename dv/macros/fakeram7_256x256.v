@@ -1,0 +1,27 @@
+// Behavioral model of the fakeram7_256x256 SRAM macro
+
+module fakeram7_256x256 (
+    input wire clk,
+    input wire ce_in,
+    input wire we_in,
+    input wire [7:0] addr_in,
+    input wire [255:0] wd_in,
+    output reg [255:0] rd_out
+);
+
+  localparam WORDS = 256;
+
+  reg [255:0] mem_reg[0:WORDS-1];
+
+  // Write, or read into the held output
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem_reg[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem_reg[addr_in];
+      end
+    end
+  end
+
+endmodule
