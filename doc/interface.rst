@@ -220,13 +220,13 @@ A write to ``SUBMIT`` starts the entry check on the staged fields. The check tak
      - L is 0 or above 512, or N is below 8 or above 8,192
    * - 4
      - ``ALIGN``
-     - in the rf build a frame base or the stride is odd, or the result base is not a multiple of 8
+     - the result base is not a multiple of 8, or in the rf build a frame base or the stride is odd
    * - 5
      - ``STRIDE``
      - the stride is below N times the sample size (2 bytes rf, 1 byte bmode)
    * - 6
      - ``ADDRESS``
-     - a frame (base + (L - 1) stride + N times the sample size) or the records (base + 8 nz nx) end beyond 2^40
+     - a frame (base + (L - 1) stride + N times the sample size) or the records (base + 8 nz nx, with the raw 9-bit counts) end beyond 2^40. The ends are exclusive, so an end of exactly 2^40 is legal
    * - 7
      - ``GRID_COUNT``
      - nz or nx is 0 or above 256, or nz nx is above 8,192
