@@ -141,7 +141,7 @@ Offsets are bytes from the slave's base. Unlisted offsets read as zero and ignor
      - RO
      - Cycles of level n (n = 0, 1, 2) of the current or last job
 
-The counters are cleared when a job starts, count while it runs and hold their values after it completes. A busy cycle is one in which the correlation array's lanes take a new beat.
+``STATUS`` busy is set from the cycle a job starts until it completes. Unused register bits read as zero, and address bits 1:0 are not decoded. The counters are cleared when a job starts, count while it runs and hold their values after it completes. A busy cycle is one in which the correlation array's lanes take a new beat.
 
 The job registers stage the next job. They are read-write, keep their values after a submit, and are copied into the queue when the job is accepted:
 
@@ -211,7 +211,7 @@ A write to ``SUBMIT`` starts the entry check on the staged fields. The check tak
      - The job is rejected when
    * - 1
      - ``QUEUE_FULL``
-     - eight jobs are in the queue, the running job included
+     - eight jobs are in the queue, the running job included, when the check ends. A job that completes in that cycle still counts
    * - 2
      - ``FORMAT``
      - the sample format is not the build's (bmode in the rf build, rf in the bmode build)
@@ -253,11 +253,11 @@ The queue holds eight jobs, the running job included, which keeps its entry unti
 Completion and errors
 ---------------------
 
-A job completes when its last record's write response has been received. ``COMPLETION`` then takes its tag with outcome 1, ``DONE_COUNT`` increments and the done cause is set. When the queue is then empty the idle cause is set too.
+A job completes when its last record's write response has been received. ``COMPLETION`` then takes its tag with outcome 1 and zero error fields, ``DONE_COUNT`` increments and the done cause is set. When the queue is empty after a completion, done or aborted, the idle cause is set too. ``ERR_ADDR`` changes only on an abort.
 
 Any read or write response other than OKAY aborts the job. From that cycle the master issues no new read or write burst. A request or write beat whose valid is already asserted stays unchanged until it is accepted and counts as issued before the error. Every write beat still owed for a burst whose address was issued before the error and that was not yet presented is sent with ``wstrb`` zero, so no byte of memory changes after the error. Every outstanding read beat and write response is accepted. When the master has nothing outstanding, ``COMPLETION`` takes the tag with outcome 2, the response and direction of the first error, ``ERR_ADDR`` takes the address of the burst that carried it, the abort cause is set and the queue halts. Records written before the error stay in memory, and the aborted job's remaining records are never written.
 
-While halted, the queued jobs stay and no job starts. Submits are still checked and queued. Writing ``RESUME`` clears the halt and the next queued job starts. Writing ``FLUSH`` discards every queued job that is not running. Discarded jobs produce no completion. ``RESUME`` and ``FLUSH`` written together flush first. Writing either while not halted is harmless, and ``FLUSH`` then drops the waiting jobs behind the running one.
+While halted, the queued jobs stay and no job starts. Submits are still checked and queued. Writing ``RESUME`` clears the halt and the next queued job starts. Writing ``FLUSH`` discards every queued job that is not running. Discarded jobs produce no completion. ``RESUME`` and ``FLUSH`` written together flush first. Writing either while not halted is harmless, and ``FLUSH`` then drops the waiting jobs behind the running one. A job that starts in the cycle of a ``FLUSH`` counts as running and is kept. An abort and a ``RESUME`` in the same cycle leave the queue halted.
 
 Interrupt
 ---------
