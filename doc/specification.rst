@@ -177,7 +177,7 @@ A tile is a run of at most 32 consecutive kernels of one grid column. Its refere
 
 A fill of P words per line needs ``T = 16 P D + 9 (D - 1)`` input samples per line, starting at full-rate position ``D ts - R_D``. The fill descriptor gives how many of them lie before the frame (zeros before), inside it (memory samples) and after it (zeros after). The read descriptor fetches the memory samples. The pyramid filter writes exactly P words per line and signals ``fill_done`` with the half after the last word. For D = 1 the pyramid filter passes the samples through.
 
-The sequencer issues a tile's read and fill descriptors (reference, then search) only when the half they fill is free, and a tile's kernel descriptors only after both fills are done. The correlation array reports ``tile_release`` with the half after it has issued the last read of a descriptor marked ``ILL_KD_TILE_LAST``, which frees the half. The read channel therefore never waits for a free half.
+The sequencer issues a tile's read and fill descriptors (reference, then search) only when the half they fill is free, and a tile's kernel descriptors only after both fills are done. The correlation array reports ``tile_release`` with the half once the words of the last read of a descriptor marked ``ILL_KD_TILE_LAST`` have come back from the buffer, which frees the half. Releasing on the request alone would be unsafe, because a read held in the macro outputs by a stall could be disturbed by the next fill's writes. The read channel therefore never waits for a free half.
 
 Kernel descriptor
 ~~~~~~~~~~~~~~~~~
