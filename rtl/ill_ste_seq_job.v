@@ -233,6 +233,14 @@ module ill_ste_seq_job (
     end
     if (state_reg == STATE_WRITE_DESC) begin
       kernel_last_reg <= kernels_reg - 1'b1;
+    end
+  end
+
+  // Hold the strain configuration, reset because the estimator walks columns from it
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      strain_cfg_reg <= {`ILL_SC_W{1'b0}};
+    end else if (state_reg == STATE_WRITE_DESC) begin
       strain_cfg_reg[`ILL_SC_NZ] <= job_reg[`ILL_JOB_NZ];
       strain_cfg_reg[`ILL_SC_NX] <= job_reg[`ILL_JOB_NX];
       strain_cfg_reg[`ILL_SC_STEP_Z] <= job_reg[`ILL_JOB_STEP_Z];
