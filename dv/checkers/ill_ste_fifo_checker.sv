@@ -76,7 +76,7 @@ module ill_ste_fifo_checker #(
 
   // Fall-through
   push_to_empty_output :
-  assert property (push && !flush && empty |=> m_valid && (m_data == $past(s_data)))
+  assert property (push && !flush && empty |=> m_valid && (m_data === $past(s_data)))
   else $error("%m: word pushed into an empty queue did not reach the output");
 
   // Flop storage shows every entry it holds

@@ -62,7 +62,7 @@ module ill_ste_skid_checker #(
 
   // Pass-through
   push_to_empty_output :
-  assert property (push && !flush && !m_valid |=> m_valid && (m_data == $past(s_data)))
+  assert property (push && !flush && !m_valid |=> m_valid && (m_data === $past(s_data)))
   else $error("%m: word pushed into an empty slice did not reach the output");
 
 endmodule

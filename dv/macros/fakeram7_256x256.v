@@ -13,6 +13,14 @@ module fakeram7_256x256 (
 
   reg [255:0] mem_reg[0:WORDS-1];
 
+  // Fill with random words at power-up, as silicon does, so unwritten words read as defined values
+  integer word;
+  initial begin
+    for (word = 0; word < WORDS; word = word + 1) begin
+      mem_reg[word] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    end
+  end
+
   // Write, or read into the held output
   always @(posedge clk) begin
     if (ce_in) begin

@@ -16,6 +16,14 @@ module fakeregfile_128x64 (
 
   reg [63:0] mem_reg[0:WORDS-1];
 
+  // Fill with random words at power-up, as silicon does, so unwritten words read as defined values
+  integer word;
+  initial begin
+    for (word = 0; word < WORDS; word = word + 1) begin
+      mem_reg[word] = {$urandom, $urandom};
+    end
+  end
+
   // Write the bits selected by the mask
   always @(posedge wclk) begin
     if (wen_in) begin
