@@ -10,7 +10,7 @@ import subprocess
 import sys
 import time
 
-TESTS = "dv/tb/tests.list"
+TESTS = ["dv/unit/tests.list", "dv/tb/tests.list"]
 DEFAULT_FILES = "dv/tb/tb.f"
 DEFAULT_TOP = "tb"
 TIME_LIMIT = 1800
@@ -37,7 +37,7 @@ def parse_list(path):
                 elif word.startswith("define="):
                     test["defines"].append(word[7:])
                 elif word.startswith("c="):
-                    test["c"] = word[2:].split(",")
+                    test["c"] = [name for name in word[2:].split(",") if name]
                 elif word.startswith("init="):
                     test["init"] = word[5:]
                 else:
@@ -141,7 +141,7 @@ def main():
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
 
-    tests = parse_list(TESTS)
+    tests = [test for path in TESTS for test in parse_list(path)]
     if args.only:
         tests = [test for test in tests if test["name"] in args.only.split(",")]
         if not tests:
