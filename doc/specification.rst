@@ -173,7 +173,7 @@ Every stream is a valid and ready pair with a payload laid out in ``rtl/ill_ste_
 Tiles and fills
 ~~~~~~~~~~~~~~~
 
-A tile is a run of at most 32 consecutive kernels of one grid column. Its reference rectangle is the union of their clipped footprints and its search rectangle the union of their search footprints, the footprint moved by every legal lag. A kernel with an empty rectangle contributes its own footprint at zero displacement to the search rectangle instead. Both rectangles start at a word boundary ``ts = 16 floor(z_min / 16)`` and have one pitch P, in words, for all lines, and line slot s of the tile holds frame line ``x_tile + s`` at words ``s P`` to ``s P + P - 1``. A tile is accepted when its search rectangle fits in 1,024 words and its reference rectangle in 512 words.
+A tile is a run of at most 32 consecutive kernels of one grid column. Its reference rectangle is the union of their clipped footprints and its search rectangle the union of their search footprints, the footprint moved by every legal lag. A kernel with an empty rectangle contributes its own footprint at zero displacement to the search rectangle instead. Each rectangle starts at the word boundary ``ts = 16 floor(z_min / 16)`` below its own first sample and has one pitch P, in words, for all its lines. Line slot s holds frame line ``x_first + s`` at words ``s P`` to ``s P + P - 1``, where ``x_first`` is the rectangle's first line. A tile is accepted when its search rectangle fits in 1,024 words and its reference rectangle in 512 words.
 
 A fill of P words per line needs ``T = 16 P D + 9 (D - 1)`` input samples per line, starting at full-rate position ``D ts - R_D``. The fill descriptor gives how many of them lie before the frame (zeros before), inside it (memory samples) and after it (zeros after). The read descriptor fetches the memory samples. The pyramid filter writes exactly P words per line and signals ``fill_done`` with the half after the last word. For D = 1 the pyramid filter passes the samples through.
 
@@ -182,12 +182,12 @@ The sequencer issues a tile's read and fill descriptors (reference, then search)
 Kernel descriptor
 ~~~~~~~~~~~~~~~~~
 
-``ILL_KD_REF_WORD`` and ``ILL_KD_REF_OFFSET`` locate the sample (za0c, xl0c) in the reference half, and line j of the kernel starts ``j * ILL_KD_REF_PITCH`` words further on. ``ILL_KD_SEARCH_WORD`` and ``ILL_KD_SEARCH_OFFSET`` locate the search sample at ``(za0c + ca + a_lo, xl0c + cl + l_lo)``. ``ILL_KD_KA`` and ``ILL_KD_KL`` hold Ka' and Kl'. For an empty kernel the lag fields are 0, ``ILL_KD_EMPTY`` is set, and the search location is the footprint at zero displacement (``a = -ca``, ``l = -cl``).
+``ILL_KD_REF_WORD`` and ``ILL_KD_REF_OFFSET`` locate the sample (za0c, xl0c) in the reference half, and line j of the kernel starts ``j * ILL_KD_REF_PITCH`` words further on. ``ILL_KD_SEARCH_WORD`` and ``ILL_KD_SEARCH_OFFSET`` locate the search sample at ``(za0c + ca + a_lo, xl0c + cl + l_lo)``. ``ILL_KD_KA`` and ``ILL_KD_KL`` hold Ka' and Kl'. For an empty kernel the lag fields are 0, ``ILL_KD_EMPTY`` is set, and the search location is the footprint at zero displacement (``a = -ca``, ``l = -cl``). Its one group carries lag (0, 0) with the first, last and row-last flags set and every mask bit clear.
 
 Groups
 ~~~~~~
 
-For lateral lags l from l_lo to l_hi, and axial blocks b from 0 while ``a_lo + 16 b <= a_hi``, one group covers lags ``a0 = a_lo + 16 b`` to ``a0 + 15`` at lateral lag l. Its beats run over lines j < Kl' and chunks c < ceil(Ka' / 16). In beat (j, c) the kernel vector holds ``A[xl0c + j][za0c + 16 c + i]`` for i < 16, zero where ``16 c + i >= Ka'``, and the window holds 31 search samples from ``B[xl0c + cl + l + j][za0c + ca + a0 + 16 c]``. Lane n adds ``sum_i K[i] W[i + n]`` to its C and ``sum_{i valid} W[i + n]^2`` to its E. Ek is summed during the kernel's first group. A lane whose lag is above a_hi is masked (``ILL_GH_MASK`` bit clear) and its values are undefined. An empty kernel runs one group at its zero-displacement location with every lane masked.
+For lateral lags l from l_lo to l_hi, and axial blocks b from 0 while ``a_lo + 16 b <= a_hi``, one group covers lags ``a0 = a_lo + 16 b`` to ``a0 + 15`` at lateral lag l. Its beats run over lines j < Kl' and chunks c < ceil(Ka' / 16). In beat (j, c) the kernel vector holds ``A[xl0c + j][za0c + 16 c + i]`` for i < 16, zero where ``16 c + i >= Ka'``, and the window holds 31 search samples from ``B[xl0c + cl + l + j][za0c + ca + a0 + 16 c]``. Lane n adds ``sum_i K[i] W[i + n]`` to its C and ``sum_{i valid} W[i + n]^2`` to its E. Ek is summed during the kernel's first group. A lane whose lag is above a_hi is masked (``ILL_GH_MASK`` bit clear) and its values are undefined. Every group carries the kernel's Ek, final from the end of the first group. A build with fewer lanes (``LANES`` of 8 or 4) forms groups of that many lags, with a0 stepping by ``LANES``. An empty kernel runs one group at its zero-displacement location with every lane masked.
 
 Abort
 ~~~~~
