@@ -15,9 +15,14 @@ module fakeram7_2048x39 (
 
   // Fill with random words at power-up, as silicon does, so unwritten words read as defined values
   integer word;
+  // Only the low 39 bits of each random fill are stored
+  // verilator lint_off UNUSEDSIGNAL
+  reg [63:0] fill;
+  // verilator lint_on UNUSEDSIGNAL
   initial begin
     for (word = 0; word < WORDS; word = word + 1) begin
-      mem_reg[word] = {$urandom, $urandom};
+      fill = {$urandom, $urandom};
+      mem_reg[word] = fill[38:0];
     end
   end
 
