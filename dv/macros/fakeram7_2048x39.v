@@ -13,6 +13,7 @@ module fakeram7_2048x39 (
 
   reg [38:0] mem_reg[0:WORDS-1];
 
+`ifndef SYNTHESIS
   // Fill with random words at power-up, as silicon does, so unwritten words read as defined values
   integer word;
   // Only the low 39 bits of each random fill are stored
@@ -25,6 +26,7 @@ module fakeram7_2048x39 (
       mem_reg[word] = fill[38:0];
     end
   end
+`endif
 
   // Write, or read into the held output
   always @(posedge clk) begin

@@ -13,6 +13,7 @@ module fakeram7_64x256 (
 
   reg [255:0] mem_reg[0:WORDS-1];
 
+`ifndef SYNTHESIS
   // Fill with random words at power-up, as silicon does, so unwritten words read as defined values
   integer word;
   initial begin
@@ -20,6 +21,7 @@ module fakeram7_64x256 (
       mem_reg[word] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     end
   end
+`endif
 
   // Write, or read into the held output
   always @(posedge clk) begin

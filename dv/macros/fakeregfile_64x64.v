@@ -16,6 +16,7 @@ module fakeregfile_64x64 (
 
   reg [63:0] mem_reg[0:WORDS-1];
 
+`ifndef SYNTHESIS
   // Fill with random words at power-up, as silicon does, so unwritten words read as defined values
   integer word;
   initial begin
@@ -23,6 +24,7 @@ module fakeregfile_64x64 (
       mem_reg[word] = {$urandom, $urandom};
     end
   end
+`endif
 
   // Write the bits selected by the mask
   always @(posedge wclk) begin
