@@ -58,7 +58,9 @@ module ill_ste_corr #(
   wire stall_next;
 
   // Every submodule registers its own copy of the stall from stall_next, so
-  // each enable tree starts inside its module.
+  // each enable tree starts inside its module. The copies are kept apart so
+  // synthesis does not merge them back into one.
+  (* keep *)
   reg  stall_reg;
 
   always @(posedge aclk) begin
@@ -145,7 +147,7 @@ module ill_ste_corr #(
   wire [OFFSET_W-1:0] align_search_offset = stage_beat_reg[STAGE_ALIGN][BEAT_SEARCH_OFFSET_LSB+:OFFSET_W];
   wire [OFFSET_W-1:0] align_ref_offset = stage_beat_reg[STAGE_ALIGN][BEAT_REF_OFFSET_LSB+:OFFSET_W];
   wire [OFFSET_W-1:0] align_count = stage_beat_reg[STAGE_ALIGN][BEAT_COUNT_LSB+:OFFSET_W];
-  wire [OFFSET_W-1:0] energy_count = stage_beat_reg[STAGE_ENERGY][BEAT_COUNT_LSB+:OFFSET_W];
+  wire [OFFSET_W-1:0] energy_count_early = stage_beat_reg[STAGE_ENERGY-1][BEAT_COUNT_LSB+:OFFSET_W];
   wire energy_group_last = stage_beat_reg[STAGE_ENERGY][BEAT_GROUP_LAST];
   wire accumulate = stage_valid_reg[STAGE_ACCUMULATE];
   wire group_first = stage_beat_reg[STAGE_ACCUMULATE][BEAT_GROUP_FIRST];
@@ -159,11 +161,18 @@ module ill_ste_corr #(
   assign array_busy = !stall_reg && stage_valid_reg[STAGE_MULTIPLY];
 
   // Align the kernel vector and window
+  localparam GROUP_LANES = 2;
+  localparam GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
+  localparam GROUP_SAMPLES = GROUP_LANES + TAPS - 1;
+
   wire [WINDOW*SAMPLE_W-1:0] window;
   wire [`ILL_WORD_W-1:0] kernel_vector;
+  wire [GROUPS*GROUP_SAMPLES*SAMPLE_W-1:0] lane_window;
+  wire [GROUPS*`ILL_WORD_W-1:0] lane_kernel;
 
   ill_ste_corr_align #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .GROUP_LANES(GROUP_LANES)
   ) u_align (
       .aclk(aclk),
       .aresetn(aresetn),
@@ -174,7 +183,9 @@ module ill_ste_corr #(
       .ref_offset(align_ref_offset),
       .count(align_count),
       .window(window),
-      .kernel_vector(kernel_vector)
+      .kernel_vector(kernel_vector),
+      .lane_window(lane_window),
+      .lane_kernel(lane_kernel)
   );
 
   // Multiplier lanes
@@ -183,12 +194,16 @@ module ill_ste_corr #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      localparam GROUP = lane / GROUP_LANES;
+      localparam GROUP_BASE = GROUP * GROUP_SAMPLES * SAMPLE_W;
+      localparam OFFSET = lane - GROUP * GROUP_LANES;
+
       ill_ste_corr_lane u_lane (
           .aclk(aclk),
           .aresetn(aresetn),
           .stall_next(stall_next),
-          .kernel_vector(kernel_vector),
-          .window(window[lane*SAMPLE_W+:TAPS*SAMPLE_W]),
+          .kernel_vector(lane_kernel[GROUP*`ILL_WORD_W+:`ILL_WORD_W]),
+          .window(lane_window[GROUP_BASE+OFFSET*SAMPLE_W+:TAPS*SAMPLE_W]),
           .accumulate(accumulate),
           .group_first(group_first),
           .corr(group_corr[lane*ACC_W+:ACC_W])
@@ -208,7 +223,7 @@ module ill_ste_corr #(
       .stall_next(stall_next),
       .window(window),
       .kernel_vector(kernel_vector),
-      .count(energy_count),
+      .count_early(energy_count_early),
       .accumulate(accumulate),
       .group_first(group_first),
       .kernel_first(kernel_first),

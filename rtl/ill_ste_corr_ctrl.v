@@ -50,7 +50,7 @@ module ill_ste_corr_ctrl #(
   localparam [LAG_A_W-1:0] LAG_STEP = LAG_ONE << LOG_LANES;
 
   // Register the stall locally
-  reg stall_reg;
+  (* keep *) reg stall_reg;
 
   always @(posedge aclk) begin
     if (!aresetn) begin

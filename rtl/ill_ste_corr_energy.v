@@ -10,7 +10,7 @@ module ill_ste_corr_energy #(
     input wire stall_next,
     input wire [(LANES+`ILL_WORD_SAMPLES-1)*`ILL_SAMPLE_W-1:0] window,
     input wire [`ILL_WORD_W-1:0] kernel_vector,
-    input wire [$clog2(`ILL_WORD_SAMPLES)-1:0] count,
+    input wire [$clog2(`ILL_WORD_SAMPLES)-1:0] count_early,
     input wire accumulate,
     input wire group_first,
     input wire kernel_first,
@@ -30,7 +30,7 @@ module ill_ste_corr_energy #(
   localparam QUADS = 4;
 
   // Register the stall locally
-  reg stall_reg;
+  (* keep *) reg stall_reg;
 
   always @(posedge aclk) begin
     if (!aresetn) begin
@@ -71,9 +71,10 @@ module ill_ste_corr_energy #(
 
   // Prefix sums within blocks of four, then sixteen. Each level adds the
   // last sum of the lower half-block to every position of the upper half.
+  // The second stage adds its up to four terms in one sum, so that no
+  // position waits for the eight-sample prefix of another.
   wire [WINDOW*QUAD_W-1:0] pair_prefix;
   wire [WINDOW*QUAD_W-1:0] quad_prefix;
-  wire [ WINDOW*SUM_W-1:0] octet_prefix;
   wire [ WINDOW*SUM_W-1:0] block_prefix;
   reg  [WINDOW*QUAD_W-1:0] quad_prefix_reg;
   reg  [ WINDOW*SUM_W-1:0] block_prefix_reg;
@@ -82,6 +83,8 @@ module ill_ste_corr_energy #(
     for (k = 0; k < WINDOW; k = k + 1) begin : g_prefix
       wire [QUAD_W-1:0] square = {2'b00, square_reg[k*SQUARE_W+:SQUARE_W]};
       wire [ SUM_W-1:0] quad = {2'b00, quad_prefix_reg[k*QUAD_W+:QUAD_W]};
+      wire [ SUM_W-1:0] quad_below;
+      wire [ SUM_W-1:0] octet_below;
 
       if (((k >> 0) & 1) == 1) begin : g_add1
         assign pair_prefix[k*QUAD_W+:QUAD_W] = square + {2'b00, square_reg[(k-1)*SQUARE_W+:SQUARE_W]};
@@ -95,17 +98,22 @@ module ill_ste_corr_energy #(
         assign quad_prefix[k*QUAD_W+:QUAD_W] = pair_prefix[k*QUAD_W+:QUAD_W];
       end
 
+      // Quad total below in the same eight
       if (((k >> 2) & 1) == 1) begin : g_add4
-        assign octet_prefix[k*SUM_W+:SUM_W] = quad + {2'b00, quad_prefix_reg[(((k>>2)<<2)-1)*QUAD_W+:QUAD_W]};
+        assign quad_below = {2'b00, quad_prefix_reg[(((k>>2)<<2)-1)*QUAD_W+:QUAD_W]};
       end else begin : g_pass4
-        assign octet_prefix[k*SUM_W+:SUM_W] = quad;
+        assign quad_below = {SUM_W{1'b0}};
       end
 
+      // Eight-sample total below in the same sixteen
       if (((k >> 3) & 1) == 1) begin : g_add8
-        assign block_prefix[k*SUM_W+:SUM_W] = octet_prefix[k*SUM_W+:SUM_W] + octet_prefix[(((k>>3)<<3)-1)*SUM_W+:SUM_W];
+        assign octet_below = {2'b00, quad_prefix_reg[(((k>>3)<<3)-1)*QUAD_W+:QUAD_W]} +
+            {2'b00, quad_prefix_reg[(((k>>3)<<3)-5)*QUAD_W+:QUAD_W]};
       end else begin : g_pass8
-        assign block_prefix[k*SUM_W+:SUM_W] = octet_prefix[k*SUM_W+:SUM_W];
+        assign octet_below = {SUM_W{1'b0}};
       end
+
+      assign block_prefix[k*SUM_W+:SUM_W] = quad + quad_below + octet_below;
     end
   endgenerate
 
@@ -118,19 +126,41 @@ module ill_ste_corr_energy #(
 
   // Difference per lane over its valid samples. Lane n covers window
   // samples n to n + count, and a sum reaching the second block of sixteen
-  // adds the first block's total.
+  // adds the first block's total. Each lane decodes its own copy of the
+  // count one stage early, because a shared count would drive every lane's
+  // sixteen-way choice and miss the clock. The copies are kept apart so
+  // synthesis does not merge them back into one.
   reg [LANES*SUM_W-1:0] lane_sum_reg;
   wire [SUM_W-1:0] block_total = block_prefix_reg[(TAPS-1)*SUM_W+:SUM_W];
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [TAPS*SUM_W-1:0] choices = block_prefix_reg[lane*SUM_W+:TAPS*SUM_W];
-      wire [SUM_W-1:0] upper = choices[count*SUM_W+:SUM_W];
       localparam [OFFSET_W:0] LANE_INDEX = lane;
-      wire [OFFSET_W:0] reach = LANE_INDEX + {1'b0, count};
-      wire [ SUM_W-1:0] carry = reach[OFFSET_W] ? block_total : {SUM_W{1'b0}};
-      wire [ SUM_W-1:0] lower;
+      wire [TAPS*SUM_W-1:0] choices = block_prefix_reg[lane*SUM_W+:TAPS*SUM_W];
+      wire [OFFSET_W:0] reach = LANE_INDEX + {1'b0, count_early};
+      (* keep *) reg [TAPS-1:0] select_reg;
+      (* keep *) reg carry_reg;
+      reg [SUM_W-1:0] upper;
+      wire [SUM_W-1:0] carry = carry_reg ? block_total : {SUM_W{1'b0}};
+      wire [SUM_W-1:0] lower;
+      integer choice;
+
+      // Decode the count for this lane
+      always @(posedge aclk) begin
+        if (!stall_reg) begin
+          select_reg <= {{(TAPS - 1) {1'b0}}, 1'b1} << count_early;
+          carry_reg  <= reach[OFFSET_W];
+        end
+      end
+
+      // Pick the prefix at the end of the lane
+      always @(*) begin
+        upper = {SUM_W{1'b0}};
+        for (choice = 0; choice < TAPS; choice = choice + 1) begin
+          upper = upper | (choices[choice*SUM_W+:SUM_W] & {SUM_W{select_reg[choice]}});
+        end
+      end
 
       if (lane == 0) begin : g_first
         assign lower = {SUM_W{1'b0}};

@@ -22,7 +22,7 @@ module ill_ste_corr_lane (
   localparam SUM_W = PRODUCT_W + 4;
 
   // Register the stall locally
-  reg stall_reg;
+  (* keep *) reg stall_reg;
 
   always @(posedge aclk) begin
     if (!aresetn) begin

@@ -38,7 +38,7 @@ module ill_ste_corr_outbuf #(
   localparam ENTRY_W = KERNEL_LSB + `ILL_KS_W;
 
   // Register the stall locally
-  reg stall_reg;
+  (* keep *) reg stall_reg;
 
   always @(posedge aclk) begin
     if (!aresetn) begin

@@ -52,9 +52,9 @@ module ill_ste_div #(
   reg [STEP_W-1:0] step_next;
   reg s_ready_reg;
 
-  // Numerator, with the quotient shifted into its low QUO_W bits
-  reg [EXT_W-1:0] num_reg;
-  reg [EXT_W-1:0] num_next;
+  // Low numerator bits, which the quotient bits replace as they shift in
+  reg [QUO_W-1:0] num_reg;
+  reg [QUO_W-1:0] num_next;
   reg [DEN_W-1:0] den_reg;
   reg [DEN_W-1:0] den_next;
   reg [DEN_W-1:0] rem_reg;
@@ -63,10 +63,12 @@ module ill_ste_div #(
   reg sat_next;
   reg zero_reg;
   reg zero_next;
+  reg overflow_reg;
+  reg overflow_next;
 
   reg [EXT_W-1:0] num_extended;
-  wire [CMP_W-1:0] high_compare;
-  reg [CMP_W-1:0] den_compare;
+  wire [CMP_W-1:0] accept_high;
+  reg [CMP_W-1:0] accept_den_compare;
   reg [DEN_W-1:0] pre_rem;
   reg [QUO_W-1:0] pre_shift;
   reg [DEN_W-1:0] iterate_rem;
@@ -75,8 +77,10 @@ module ill_ste_div #(
   reg [DEN_W:0] iterate_result;
   integer bit_index;
 
+  // Compare the high numerator bits on accept, so the check cycle reads a
+  // flag and the subtractor serves the iterations alone.
   wire accept = s_valid && s_ready_reg;
-  wire overflow = (high_compare >= den_compare);
+  wire accept_overflow = (accept_high >= accept_den_compare);
 
   // One restoring step, returning {quotient bit, remainder}
   function [DEN_W:0] restore_step;
@@ -98,8 +102,8 @@ module ill_ste_div #(
   always @(*) begin
     num_extended = {EXT_W{1'b0}};
     num_extended[NUM_W-1:0] = s_num;
-    den_compare = {CMP_W{1'b0}};
-    den_compare[DEN_W-1:0] = den_reg;
+    accept_den_compare = {CMP_W{1'b0}};
+    accept_den_compare[DEN_W-1:0] = s_den;
   end
 
   generate
@@ -110,18 +114,20 @@ module ill_ste_div #(
     end
 
     if (HIGH_W == 0) begin : g_no_high
-      assign high_compare = {CMP_W{1'b0}};
+      assign accept_high = {CMP_W{1'b0}};
     end else if (HIGH_W == CMP_W) begin : g_high
-      assign high_compare = num_reg[EXT_W-1:QUO_W];
+      assign accept_high = num_extended[EXT_W-1:QUO_W];
     end else begin : g_high_padded
-      assign high_compare = {{(CMP_W - HIGH_W) {1'b0}}, num_reg[EXT_W-1:QUO_W]};
+      assign accept_high = {{(CMP_W - HIGH_W) {1'b0}}, num_extended[EXT_W-1:QUO_W]};
     end
   endgenerate
 
-  // Take the odd bit in the check cycle
+  // Take the odd bit in the check cycle. The remainder register already
+  // holds the high numerator bits, loaded on accept, so the subtractor reads
+  // the same register in every state.
   always @(*) begin
-    pre_rem = high_compare[DEN_W-1:0];
-    pre_shift = num_reg[QUO_W-1:0];
+    pre_rem = rem_reg;
+    pre_shift = num_reg;
     pre_result = restore_step(pre_rem, pre_shift[QUO_W-1], den_reg);
     if (PRE_BITS != 0) begin
       pre_rem   = pre_result[DEN_W-1:0];
@@ -132,7 +138,7 @@ module ill_ste_div #(
   // Take BITS_PER_CYCLE bits, one subtract each
   always @(*) begin
     iterate_rem   = rem_reg;
-    iterate_shift = num_reg[QUO_W-1:0];
+    iterate_shift = num_reg;
     for (bit_index = 0; bit_index < BITS_PER_CYCLE; bit_index = bit_index + 1) begin
       iterate_result = restore_step(iterate_rem, iterate_shift[QUO_W-1], den_reg);
       iterate_rem = iterate_result[DEN_W-1:0];
@@ -143,38 +149,41 @@ module ill_ste_div #(
   // Sequence one division. Operands offered in a flush cycle are dropped.
   always @(*) begin
     state_next = state_reg;
-    step_next  = step_reg;
-    num_next   = num_reg;
-    den_next   = den_reg;
-    rem_next   = rem_reg;
-    sat_next   = sat_reg;
-    zero_next  = zero_reg;
+    step_next = step_reg;
+    num_next = num_reg;
+    den_next = den_reg;
+    rem_next = rem_reg;
+    sat_next = sat_reg;
+    zero_next = zero_reg;
+    overflow_next = overflow_reg;
     case (state_reg)
       ST_IDLE: begin
         if (accept) begin
           state_next = ST_CHECK;
-          num_next   = num_extended;
-          den_next   = s_den;
+          num_next = num_extended[QUO_W-1:0];
+          den_next = s_den;
+          rem_next = accept_high[DEN_W-1:0];
+          overflow_next = accept_overflow;
         end
       end
       ST_CHECK: begin
-        sat_next  = overflow;
+        sat_next  = overflow_reg;
         zero_next = (den_reg == {DEN_W{1'b0}});
         step_next = STEP_COUNT;
-        if (overflow) begin
+        if (overflow_reg) begin
           state_next = ST_DONE;
-          num_next[QUO_W-1:0] = {QUO_W{1'b1}};
-          rem_next = {DEN_W{1'b0}};
+          num_next   = {QUO_W{1'b1}};
+          rem_next   = {DEN_W{1'b0}};
         end else begin
           state_next = (ITERATIONS == 0) ? ST_DONE : ST_ITERATE;
-          num_next[QUO_W-1:0] = pre_shift;
-          rem_next = pre_rem;
+          num_next   = pre_shift;
+          rem_next   = pre_rem;
         end
       end
       ST_ITERATE: begin
         step_next = step_reg - 1'b1;
-        num_next[QUO_W-1:0] = iterate_shift;
-        rem_next = iterate_rem;
+        num_next  = iterate_shift;
+        rem_next  = iterate_rem;
         if (step_reg == STEP_LAST) begin
           state_next = ST_DONE;
         end
@@ -205,16 +214,17 @@ module ill_ste_div #(
 
   // Operands and result
   always @(posedge clk) begin
-    num_reg  <= num_next;
-    den_reg  <= den_next;
-    rem_reg  <= rem_next;
-    sat_reg  <= sat_next;
+    num_reg <= num_next;
+    den_reg <= den_next;
+    rem_reg <= rem_next;
+    sat_reg <= sat_next;
     zero_reg <= zero_next;
+    overflow_reg <= overflow_next;
   end
 
   assign s_ready = s_ready_reg;
   assign m_valid = (state_reg == ST_DONE);
-  assign m_quo   = num_reg[QUO_W-1:0];
+  assign m_quo   = num_reg;
   assign m_rem   = rem_reg;
   assign m_sat   = sat_reg;
   assign m_zero  = zero_reg;

@@ -29,7 +29,10 @@ module ill_ste_entry #(
 
   // Arithmetic widths
   localparam LINE_BYTES_W = `ILL_SAMPLES_W + 1;
-  localparam SPAN_W = `ILL_LINES_W + `ILL_STRIDE_W;
+  localparam STRIDE_LOW_W = `ILL_STRIDE_W / 2;
+  localparam STRIDE_HIGH_W = `ILL_STRIDE_W - STRIDE_LOW_W;
+  localparam SPAN_LOW_W = `ILL_LINES_W + STRIDE_LOW_W;
+  localparam SPAN_HIGH_W = `ILL_LINES_W + STRIDE_HIGH_W;
   localparam END_W = `ILL_ADDR_W + 1;
   localparam KERNELS_W = 2 * `ILL_GRID_N_W;
   localparam DEPTH_SPAN_W = `ILL_GRID_N_W + `ILL_GRID_STEP_Z_W;
@@ -94,8 +97,9 @@ module ill_ste_entry #(
   reg search_fail_reg;
   reg strain_fail_reg;
 
-  // Stage 1: products
-  reg [SPAN_W-1:0] frame_span_reg;
+  // Stage 1: products, the frame span in two halves of the stride
+  reg [SPAN_LOW_W-1:0] frame_span_low_reg;
+  reg [SPAN_HIGH_W-1:0] frame_span_high_reg;
   reg [KERNELS_W-1:0] kernels_reg;
   reg [DEPTH_SPAN_W-1:0] depth_span_reg;
   reg [LINE_SPAN_W-1:0] line_span_reg;
@@ -180,7 +184,8 @@ module ill_ste_entry #(
   // Stage 1
   always @(posedge aclk) begin
     if (stage_valid_reg[0]) begin
-      frame_span_reg <= last_line_reg * stride;
+      frame_span_low_reg <= last_line_reg * stride[STRIDE_LOW_W-1:0];
+      frame_span_high_reg <= last_line_reg * stride[`ILL_STRIDE_W-1:STRIDE_LOW_W];
       kernels_reg <= grid_nz * grid_nx;
       depth_span_reg <= last_row_reg * step_z;
       line_span_reg <= last_column_reg * step_x;
@@ -188,10 +193,15 @@ module ill_ste_entry #(
   end
 
   // Stage 2
+  wire [END_W-1:0] frame_span_low = {{(END_W - SPAN_LOW_W) {1'b0}}, frame_span_low_reg};
+  wire [END_W-1:0] frame_span_high = {
+    {(END_W - SPAN_HIGH_W - STRIDE_LOW_W) {1'b0}}, frame_span_high_reg, {STRIDE_LOW_W{1'b0}}
+  };
+
   always @(posedge aclk) begin
     if (stage_valid_reg[1]) begin
-      frame_a_span_reg <= {1'b0, frame_a} + {{(END_W - SPAN_W) {1'b0}}, frame_span_reg};
-      frame_b_span_reg <= {1'b0, frame_b} + {{(END_W - SPAN_W) {1'b0}}, frame_span_reg};
+      frame_a_span_reg <= {1'b0, frame_a} + frame_span_low + frame_span_high;
+      frame_b_span_reg <= {1'b0, frame_b} + frame_span_low + frame_span_high;
       record_end_reg <= {1'b0, result} +
           {{(END_W - KERNELS_W - RECORD_SHIFT) {1'b0}}, kernels_reg, {RECORD_SHIFT{1'b0}}};
       depth_end_reg <= {{(DEPTH_END_W - `ILL_SAMPLES_W) {1'b0}}, grid_z} + {1'b0, depth_span_reg};

@@ -37,7 +37,10 @@ module ill_ste_peak #(
   localparam NODE_BEST = NODES - 1;
 
   // Candidate fields
-  localparam MANT_W = 16;
+  // Keep 32-bit mantissas. Scores of envelope data often differ by 2^-17 or
+  // less near the peak, and a narrower rounded compare sends most of those
+  // pairs to the slow exact comparison.
+  localparam MANT_W = 32;
   localparam EXP_Q_W = 7;
   localparam EXP_E_W = 6;
   localparam CLASS_W = 2;

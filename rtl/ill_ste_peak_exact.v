@@ -58,6 +58,16 @@ module ill_ste_peak_exact (
   reg [SQUARE_LIMBS*LIMB_W-1:0] x_square_reg;
   reg [SQUARE_LIMBS*LIMB_W-1:0] y_square_reg;
 
+  // Operand stage
+  reg operand_valid_reg;
+  reg operand_cross_reg;
+  reg operand_last_reg;
+  reg [INDEX_W-1:0] operand_column_reg;
+  reg [SLOTS*LIMB_W-1:0] operand_a_reg;
+  reg [SLOTS*LIMB_W-1:0] operand_b_reg;
+  reg [SLOTS*LIMB_W-1:0] operand_c_reg;
+  reg [SLOTS*LIMB_W-1:0] operand_d_reg;
+
   // Product stage
   reg product_valid_reg;
   reg product_cross_reg;
@@ -155,7 +165,7 @@ module ill_ste_peak_exact (
           end
         end
         ST_DRAIN: begin
-          if (!product_valid_reg && !column_valid_reg) begin
+          if (!operand_valid_reg && !product_valid_reg && !column_valid_reg) begin
             state_reg <= ST_DONE;
           end
         end
@@ -180,25 +190,43 @@ module ill_ste_peak_exact (
     end
   end
 
-  // Multiply a column of limb pairs per side
+  // Valid bits of the column pipeline
   always @(posedge clk) begin
     if (!aresetn || flush) begin
+      operand_valid_reg <= 1'b0;
       product_valid_reg <= 1'b0;
       column_valid_reg  <= 1'b0;
     end else begin
-      product_valid_reg <= issuing;
+      operand_valid_reg <= issuing;
+      product_valid_reg <= operand_valid_reg;
       column_valid_reg  <= product_valid_reg;
     end
   end
 
+  // Register the selected limbs, so the multipliers start from flops
   always @(posedge clk) begin
     if (issuing) begin
-      product_cross_reg  <= cross_phase;
-      product_last_reg   <= column_last;
-      product_column_reg <= column_reg;
+      operand_cross_reg  <= cross_phase;
+      operand_last_reg   <= column_last;
+      operand_column_reg <= column_reg;
+      operand_a_reg      <= operand_a;
+      operand_b_reg      <= operand_b;
+      operand_c_reg      <= operand_c;
+      operand_d_reg      <= operand_d;
+    end
+  end
+
+  // Multiply a column of limb pairs per side
+  always @(posedge clk) begin
+    if (operand_valid_reg) begin
+      product_cross_reg  <= operand_cross_reg;
+      product_last_reg   <= operand_last_reg;
+      product_column_reg <= operand_column_reg;
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        product_x_reg[slot*PRODUCT_W+:PRODUCT_W] <= operand_a[slot*LIMB_W+:LIMB_W] * operand_b[slot*LIMB_W+:LIMB_W];
-        product_y_reg[slot*PRODUCT_W+:PRODUCT_W] <= operand_c[slot*LIMB_W+:LIMB_W] * operand_d[slot*LIMB_W+:LIMB_W];
+        product_x_reg[slot*PRODUCT_W+:PRODUCT_W] <=
+            operand_a_reg[slot*LIMB_W+:LIMB_W] * operand_b_reg[slot*LIMB_W+:LIMB_W];
+        product_y_reg[slot*PRODUCT_W+:PRODUCT_W] <=
+            operand_c_reg[slot*LIMB_W+:LIMB_W] * operand_d_reg[slot*LIMB_W+:LIMB_W];
       end
     end
   end

@@ -74,6 +74,28 @@ module ill_ste_rsqrt #(
     end
   endfunction
 
+  // Register the operands, so the energy multipliers start from flops
+  reg in_valid_reg;
+  reg [ACC_W-1:0] in_corr_reg;
+  reg [ACC_W-1:0] in_kernel_energy_reg;
+  reg [ACC_W-1:0] in_energy_reg;
+  reg [TAG_W-1:0] in_tag_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn || flush) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_corr_reg <= s_corr;
+    in_kernel_energy_reg <= s_kernel_energy;
+    in_energy_reg <= s_energy;
+    in_tag_reg <= s_tag;
+  end
+
   // Valid bits, zero flags, tags and C move down one shift register
   reg [STAGES-1:0] valid_reg;
   reg [STAGES-1:0] zero_reg;
@@ -85,16 +107,17 @@ module ill_ste_rsqrt #(
     if (!aresetn || flush) begin
       valid_reg <= {STAGES{1'b0}};
     end else begin
-      valid_reg <= {valid_reg[STAGES-2:0], s_valid};
+      valid_reg <= {valid_reg[STAGES-2:0], in_valid_reg};
     end
   end
 
   always @(posedge clk) begin
     zero_reg <= {
-      zero_reg[STAGES-2:0], (s_kernel_energy == {ACC_W{1'b0}}) || (s_energy == {ACC_W{1'b0}})
+      zero_reg[STAGES-2:0],
+      (in_kernel_energy_reg == {ACC_W{1'b0}}) || (in_energy_reg == {ACC_W{1'b0}})
     };
-    tag_reg[0] <= s_tag;
-    corr_reg[0] <= s_corr;
+    tag_reg[0] <= in_tag_reg;
+    corr_reg[0] <= in_corr_reg;
     for (stage = 1; stage < STAGES; stage = stage + 1) begin
       tag_reg[stage] <= tag_reg[stage-1];
     end
@@ -111,7 +134,8 @@ module ill_ste_rsqrt #(
   always @(posedge clk) begin
     for (row = 0; row < 3; row = row + 1) begin
       for (column = 0; column < 3; column = column + 1) begin
-        pp_reg[3*row+column] <= s_kernel_energy[row*LIMB_W+:LIMB_W] * s_energy[column*LIMB_W+:LIMB_W];
+        pp_reg[3*row+column] <=
+            in_kernel_energy_reg[row*LIMB_W+:LIMB_W] * in_energy_reg[column*LIMB_W+:LIMB_W];
       end
     end
   end

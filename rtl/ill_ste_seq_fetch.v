@@ -65,7 +65,9 @@ module ill_ste_seq_fetch #(
 
   // Full-rate positions, signed, with room for the widest fill
   localparam POS_W = ZU + 5;
-  localparam OFFSET_W = `ILL_LINES_W + `ILL_STRIDE_W;
+  localparam STRIDE_LOW_W = `ILL_STRIDE_W / 2;
+  localparam LINE_LOW_W = XU + STRIDE_LOW_W;
+  localparam LINE_HIGH_W = XU + `ILL_STRIDE_W - STRIDE_LOW_W;
   localparam ZEROS_W = 10;
   localparam MEM_W = 14;
   localparam BYTES_W = 15;
@@ -251,7 +253,8 @@ module ill_ste_seq_fetch #(
   // Compute the fill in five steps
   reg signed [POS_W-1:0] start_reg;
   reg [POS_W-1:0] span_reg;
-  reg [OFFSET_W-1:0] line_offset_reg;
+  reg [LINE_LOW_W-1:0] line_offset_low_reg;
+  reg [LINE_HIGH_W-1:0] line_offset_high_reg;
   reg signed [POS_W-1:0] end_reg;
   reg [POS_W-1:0] first_reg;
   reg [POS_W-1:0] before_reg;
@@ -272,6 +275,13 @@ module ill_ste_seq_fetch #(
   reg [`ILL_ADDR_W-1:0] addr2_reg;
   reg [POS_W-1:0] bytes_reg;
 
+  // The line offset is formed in two halves of the stride and added with the base
+  wire [`ILL_ADDR_W-1:0] line_offset_low = {
+    {(`ILL_ADDR_W - LINE_LOW_W) {1'b0}}, line_offset_low_reg
+  };
+  wire [`ILL_ADDR_W-1:0] line_offset_high = {
+    {(`ILL_ADDR_W - LINE_HIGH_W - STRIDE_LOW_W) {1'b0}}, line_offset_high_reg, {STRIDE_LOW_W{1'b0}}
+  };
   wire [POS_W-1:0] start_full = {{(POS_W - ZU) {1'b0}}, rect_start} << level_dlog;
   wire [POS_W-1:0] span_words = {{(POS_W - PW) {1'b0}}, rect_pitch} << level_dlog;
   wire [POS_W-1:0] span_full = span_words << WORD_SHIFT;
@@ -280,12 +290,13 @@ module ill_ste_seq_fetch #(
   always @(posedge aclk) begin
     start_reg <= start_full - reach;
     span_reg <= span_full + extra;
-    line_offset_reg <= rect_line * stride;
+    line_offset_low_reg <= rect_line * stride[STRIDE_LOW_W-1:0];
+    line_offset_high_reg <= rect_line * stride[`ILL_STRIDE_W-1:STRIDE_LOW_W];
 
     end_reg <= start_reg + span_reg;
     first_reg <= (start_reg < 0) ? {POS_W{1'b0}} : start_reg;
     before_reg <= (start_reg < 0) ? -start_reg : {POS_W{1'b0}};
-    row_addr_reg <= rect_base + {{(`ILL_ADDR_W - OFFSET_W) {1'b0}}, line_offset_reg};
+    row_addr_reg <= rect_base + line_offset_low + line_offset_high;
 
     end2_reg <= end_reg;
     first2_reg <= first_reg;

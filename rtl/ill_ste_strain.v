@@ -48,6 +48,9 @@ module ill_ste_strain (
 
   // Slope arithmetic. n Stt - St^2 is at most 76,880 for 31 kernels at t = 0 to 30.
   localparam PRODUCT_W = SUM_TU_W + COUNT_W + 1;
+  localparam TU_LOW_W = SUM_TU_W / 2;
+  localparam COUNT_TU_LOW_W = COUNT_W + TU_LOW_W;
+  localparam COUNT_TU_HIGH_W = PRODUCT_W - TU_LOW_W;
   localparam DIFF_W = PRODUCT_W + 1;
   localparam MAGNITUDE_W = DIFF_W - 1;
   localparam SPREAD_PRODUCT_W = SUM_TT_W + COUNT_W;
@@ -153,7 +156,8 @@ module ill_ste_strain (
 
   // Slope pipeline
   reg slope1_valid_reg;
-  reg [PRODUCT_W-1:0] slope1_count_tu_reg;
+  reg [COUNT_TU_LOW_W-1:0] slope1_count_tu_low_reg;
+  reg [COUNT_TU_HIGH_W-1:0] slope1_count_tu_high_reg;
   reg [PRODUCT_W-1:0] slope1_t_u_reg;
   reg [SPREAD_PRODUCT_W-1:0] slope1_count_tt_reg;
   reg [SPREAD_PRODUCT_W-1:0] slope1_t_t_reg;
@@ -431,8 +435,13 @@ module ill_ste_strain (
     end
   end
 
+  // Form count * sum_tu in two halves of sum_tu, the upper one signed
+  wire signed [COUNT_W:0] count_signed = {1'b0, count_reg};
+  wire signed [SUM_TU_W-TU_LOW_W-1:0] sum_tu_high = sum_tu_reg[SUM_TU_W-1:TU_LOW_W];
+
   always @(posedge aclk) begin
-    slope1_count_tu_reg <= $signed({1'b0, count_reg}) * $signed(sum_tu_reg);
+    slope1_count_tu_low_reg <= count_reg * sum_tu_reg[TU_LOW_W-1:0];
+    slope1_count_tu_high_reg <= count_signed * sum_tu_high;
     slope1_t_u_reg <= $signed({1'b0, sum_t_reg}) * $signed(sum_u_reg);
     slope1_count_tt_reg <= count_reg * sum_tt_reg;
     slope1_t_t_reg <= sum_t_reg * sum_t_reg;
@@ -454,9 +463,14 @@ module ill_ste_strain (
   wire [SPREAD_PRODUCT_W-1:0] spread_full = slope1_count_tt_reg - slope1_t_t_reg;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Put the halves of count * sum_tu back together inside the difference
+  wire [DIFF_W-1:0] count_tu_high = {
+    slope1_count_tu_high_reg[COUNT_TU_HIGH_W-1], slope1_count_tu_high_reg, {TU_LOW_W{1'b0}}
+  };
+  wire [DIFF_W-1:0] count_tu_low = {{(DIFF_W - COUNT_TU_LOW_W) {1'b0}}, slope1_count_tu_low_reg};
+
   always @(posedge aclk) begin
-    slope2_diff_reg <= {slope1_count_tu_reg[PRODUCT_W-1], slope1_count_tu_reg} -
-        {slope1_t_u_reg[PRODUCT_W-1], slope1_t_u_reg};
+    slope2_diff_reg <= count_tu_high + count_tu_low - {slope1_t_u_reg[PRODUCT_W-1], slope1_t_u_reg};
     slope2_spread_reg <= spread_full[SPREAD_W-1:0];
     slope2_mask_reg <= slope1_mask_reg;
     slope2_fields_reg <= slope1_fields_reg;
