@@ -1,0 +1,79 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. A second review of the plan added three cases. Each row below gives the failing case found, its severity, the fix now in the design and the test or run that covers it. Tests named here are top-level tests in ``dv/tb/tests.list`` unless another testbench is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Frame B is zero in the near field, so some legal lags have E = 0 and C = 0. Plain cross-multiplication ties every comparison against such a lag, the relation is not transitive and the reduction order changes the peak.
+     - high
+     - A zero-energy lag compares by sign alone: two tie, and against a lag with E > 0 it wins exactly when that lag's C is negative.
+     - ``zero_energy``, and the peak unit testbench (``dv/unit/peak``) with zero-energy lags mixed into every kernel
+   * - 2
+     - With Sl = 0 the lateral range is one lag, and the lateral fit read rows that were never computed, left from earlier kernels or jobs.
+     - high
+     - An axis with a single legal lag is an edge with offset 0. Ring rows carry kernel tags, and neighbours outside the legal rectangle are never read.
+     - ``single_lag`` (Sa = 0, Sl = 0 and clipped kernels after a job with full ranges), and the peak unit testbench
+   * - 3
+     - A write error arrives while a record burst still owes W beats. Completing them writes records after the error.
+     - high
+     - No new AR or AW after an error. Owed beats that were not yet presented go out with ``wstrb`` zero.
+     - ``read_error``, ``write_error``, with memory compared before and after the error
+   * - 4
+     - One-beat groups (Ka = 8, Kl = 1, Sa = 64, Sl = 8) with the peak unit stalled leave several groups in flight, and one overwrites another.
+     - high
+     - One pipeline with a single stall computed a cycle ahead from a two-group output buffer.
+     - ``stall_small_groups`` with the write channel stalled, the group-count assertions of the array's checker, and the array's unit testbench (``dv/unit/corr``)
+   * - 5
+     - The block is reset with reads outstanding and a write burst half sent while the memory is not, so the next job receives stale data.
+     - high
+     - The reset is the AXI ARESETn and is asserted with the interconnect and memory. The testbench resets its memory model and register driver with it.
+     - ``reset_traffic``, with an access in the first cycle after reset and a following job checked against the model
+   * - 6
+     - A three-row buffer slot is rewritten by the next kernel's first row before the running best is final, so the lateral fit reads the wrong neighbour.
+     - high
+     - A four-row ring tagged by kernel and lateral lag. A slot is rewritten only when no pending decision needs it, and the array stalls otherwise.
+     - ``peak_rows``, and the peak unit testbench with peaks in the first, a middle and the last row and short rows that force the stall
+   * - 7
+     - A grid spanning the whole frame with motion (+40, +3) puts the true match of some kernels outside the frame, so the tracking target cannot be met.
+     - medium
+     - The tracking target is measured on a grid set inside the frame by the largest motion plus half a kernel.
+     - The tracking measurement of ``make test``, which prints its geometry and every miss
+   * - 8
+     - A fine-level column split greedily into tiles leaves a long fill behind a short compute.
+     - medium
+     - Tiles hold at most 32 kernels, and the search union counts the spread of lateral centres.
+     - Not run yet: the reference-job throughput measurement needs the multi-level sequencer at the top level
+   * - 9
+     - An energy lane (31 squares, prefix sum and difference) planned into two adder stages misses the clock.
+     - medium
+     - Three adder stages for the energy lanes, with C delayed one stage to stay aligned.
+     - The array's unit testbench checks C and E of every lag. Synthesis timing at 360 MHz is not run yet
+   * - 10
+     - A descriptor FIFO of two 64-kernel tiles needs 13.8 Kbit, not the planned 8 Kbit, and the field RAM width was given two ways.
+     - low
+     - Tiles of 32 kernels give a 64-entry FIFO of 123-bit descriptors. Field entries are 34 bits in 39-bit macro words.
+     - ``large_fifo`` (largest kernel and search on the largest frame). The synthesis memory report is not run yet
+   * - 11
+     - A kernel whose legal rectangle is empty produces no group, so its result and zero-energy flag have no source and the job can hang.
+     - high
+     - An empty kernel runs one group at zero displacement with every lag masked. It yields Ek and exactly one result, with the edge flag and the centre.
+     - ``outside_window`` (multi-level), the array's unit testbench and the peak unit testbench with empty kernels
+   * - 12
+     - On an abort, clearing the strobes of a W beat that is already presented changes a payload that AXI requires to stay stable, and an offered AR or AW cannot be withdrawn.
+     - high
+     - A presented request or beat stays unchanged until accepted and counts as issued before the error. Only owed beats not yet presented get ``wstrb`` zero.
+     - ``write_error_presented``, and the AXI assertions of the DMA checker and the testbench memory
+   * - 13
+     - The planner issues fetches with no free tile half, so read data waits on compute and, through a shared memory queue, on the write channel, which can deadlock.
+     - high
+     - A tile's read and fill descriptors are issued only when its half is free, and the half is released only after its last read has returned.
+     - ``shared_queue`` (memory model that serves reads and writes through one in-order queue)

@@ -1,0 +1,240 @@
+#!/usr/bin/env python3
+"""Mutation runs: draw one-line RTL faults into a table, then run each against its test."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants.tsv"
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+
+# Units and the files whose lines may be drawn
+UNITS = {
+    "regs": ["rtl/ill_ste_regs.v", "rtl/ill_ste_entry.v", "rtl/ill_ste_queue.v"],
+    "dma": ["rtl/ill_ste_dma.v", "rtl/ill_ste_dma_rd.v", "rtl/ill_ste_dma_realign.v", "rtl/ill_ste_dma_wr.v"],
+    "pyramid": ["rtl/ill_ste_pyramid.v", "rtl/ill_ste_pyramid_unpack.v", "rtl/ill_ste_pyramid_insert.v",
+                "rtl/ill_ste_halfband.v", "rtl/ill_ste_pyramid_writer.v", "rtl/ill_ste_tilebuf.v"],
+    "corr": ["rtl/ill_ste_corr.v", "rtl/ill_ste_corr_ctrl.v", "rtl/ill_ste_corr_align.v",
+             "rtl/ill_ste_corr_lane.v", "rtl/ill_ste_corr_energy.v", "rtl/ill_ste_corr_outbuf.v"],
+    "peak": ["rtl/ill_ste_peak.v", "rtl/ill_ste_peak_prep.v", "rtl/ill_ste_peak_cmp.v", "rtl/ill_ste_peak_exact.v",
+             "rtl/ill_ste_peak_ring.v", "rtl/ill_ste_peak_nbr.v", "rtl/ill_ste_peak_ncc.v", "rtl/ill_ste_rsqrt.v"],
+    "subpix": ["rtl/ill_ste_subpix.v"],
+    "seq": ["rtl/ill_ste_seq.v", "rtl/ill_ste_seq_job.v", "rtl/ill_ste_seq_geom.v",
+            "rtl/ill_ste_seq_plan.v", "rtl/ill_ste_seq_fetch.v", "rtl/ill_ste_seq_kdesc.v",
+            "rtl/ill_ste_seq_field.v", "rtl/ill_ste_seq_median.v"],
+    "strain": ["rtl/ill_ste_strain.v"],
+}
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"(?<![<>=!])>=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![&~])&(?![&])", "|"),
+    (r"(?<![|~])\|(?![|])", "&"),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![-:>])", "+"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+]
+
+CONTROL = re.compile(r"valid|ready|state|done|flush|last|busy|count|full|empty|halt|error|pending|stall|advance|"
+                     r"issue|accept|push|pop|release|owner|free|if \(")
+SKIP = re.compile(r"^\s*(//|`|input|output|wire|reg|localparam|parameter|module|endmodule|\)|\(|assert|end\b|begin\b|"
+                  r"else\s*$|for\s*\(|genvar|integer)|aresetn")
+
+
+def mutate(text):
+    """Return the first fault from the operator list that applies to the right-hand side of a line."""
+    split = re.search(r"(<=|=)(?!=)", text)
+    if split is None:
+        return None
+    head, tail = text[:split.end()], text[split.end():]
+    if text.lstrip().startswith("if") or text.lstrip().startswith("else if"):
+        head, tail = "", text
+    for pattern, replacement in OPERATORS:
+        for match in re.finditer(pattern, tail):
+            if outside_brackets(tail, match.start()):
+                return head + tail[:match.start()] + replacement + tail[match.end():]
+    return None
+
+
+def outside_brackets(text, position):
+    """True where position is outside every [...] select and {N{...}} replication count."""
+    depth = 0
+    for char in text[:position]:
+        if char == "[":
+            depth += 1
+        elif char == "]":
+            depth -= 1
+    return depth == 0
+
+
+def candidates(unit):
+    lines = []
+    for path in UNITS[unit]:
+        if not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                text = text.rstrip("\n")
+                if SKIP.match(text) or "//" in text.split("=")[0]:
+                    continue
+                new = mutate(text)
+                if new is None or new == text:
+                    continue
+                kind = "control" if CONTROL.search(text) else "datapath"
+                lines.append((path, number, kind, text, new))
+    return lines
+
+
+def shuffled(items, seed):
+    """Order items with shuf, seeded so a draw can be repeated."""
+    data = "\n".join(str(index) for index in range(len(items))) + "\n"
+    source = f"{seed}".encode() * 4096
+    source_path = os.path.join("build", "mutant-seed")
+    os.makedirs("build", exist_ok=True)
+    with open(source_path, "wb") as handle:
+        handle.write(source)
+    result = subprocess.run(["shuf", f"--random-source={source_path}"], input=data,
+                            capture_output=True, text=True, check=True)
+    return [items[int(index)] for index in result.stdout.split()]
+
+
+def read_table():
+    rows = []
+    if not os.path.exists(TABLE):
+        return rows
+    with open(TABLE) as handle:
+        for text in handle:
+            if text.startswith("#") or text.startswith("id\t") or not text.strip():
+                continue
+            rows.append(dict(zip(COLUMNS, text.rstrip("\n").split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL, never to the\n")
+        handle.write("# product, and run against the named test. Drawn by scripts/mutants.py draw; later draws only add rows.\n")
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row.get(column, "")) for column in COLUMNS) + "\n")
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    units = args.units.split(",")
+    per_kind = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+    pools = {kind: [] for kind in per_kind}
+    for unit in units:
+        for path, number, kind, text, new in shuffled(candidates(unit), args.seed):
+            if (path, str(number)) not in taken:
+                pools[kind].append((unit, path, number, kind, text, new))
+    next_id = len(rows) + 1
+    for kind, wanted in per_kind.items():
+        # Spread the draw over the units in turn
+        by_unit = {unit: [item for item in pools[kind] if item[0] == unit] for unit in units}
+        picked = 0
+        while picked < wanted and any(by_unit.values()):
+            for unit in units:
+                if picked >= wanted or not by_unit[unit]:
+                    continue
+                unit_name, path, number, kind_name, text, new = by_unit[unit].pop(0)
+                rows.append({"id": f"m{next_id:02d}", "unit": unit_name, "kind": kind_name, "file": path,
+                             "line": number, "old": text.strip(), "new": new.strip(),
+                             "test": args.test_for(unit_name), "waiver": ""})
+                next_id += 1
+                picked += 1
+    write_table(rows)
+    print(f"mutants: table holds {len(rows)} rows")
+
+
+def run_one(row, args):
+    work = os.path.abspath(os.path.join(args.build, "mutants", row["id"]))
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree("rtl", os.path.join(work, "rtl"))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "gone", "line no longer holds the drawn text"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    command = [sys.executable, "scripts/run_tests.py", "--build", os.path.join(work, "build"), "--jobs", "1",
+               "--sim", args.sim, "--model", args.model, "--rtl-root", work, "--only", row["test"],
+               "--no-targets"]
+    result = subprocess.run(command, capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    with open(os.path.join(work, "run.log"), "w") as handle:
+        handle.write(log)
+    if "BUILD-ERROR" in log:
+        return row, "build-error", "mutated copy does not build"
+    if result.returncode != 0:
+        return row, "killed", ""
+    return row, "survived", ""
+
+
+def run(args):
+    rows = read_table()
+    if not rows:
+        print("mutants: FAIL, table is empty")
+        return 1
+    enabled = set(args.units.split(",")) if args.units else set(UNITS)
+    chosen = [row for row in rows if row["unit"] in enabled]
+    print(f"mutants: running {len(chosen)} of {len(rows)} rows")
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome, note in pool.map(lambda item: run_one(item, args), chosen):
+            print(f"mutants: {row['id']} {row['unit']:8s} {row['file']}:{row['line']} {outcome} {note}", flush=True)
+            outcomes.append((row, outcome))
+    killed = sum(1 for _, outcome in outcomes if outcome == "killed")
+    waived = [row for row, outcome in outcomes if outcome == "survived" and row["waiver"]]
+    failed = [row for row, outcome in outcomes if outcome not in ("killed",) and not row["waiver"]]
+    print(f"mutants: {killed} killed, {len(waived)} waived survivors, {len(failed)} not killed")
+    if len(waived) > 2:
+        print("mutants: FAIL, more than two waivers")
+        return 1
+    print(f"{killed + len(waived)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--units", required=True)
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default="illadopsis")
+    draw_parser.add_argument("--tests", default="", help="unit=test,... test run against each unit's rows")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--build", default="build")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--sim", required=True)
+    run_parser.add_argument("--model", required=True)
+    run_parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
+    args = parser.parse_args()
+    if args.command == "draw":
+        mapping = dict(item.split("=") for item in args.tests.split(",") if item)
+        args.test_for = lambda unit: mapping.get(unit, "smoke")
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
