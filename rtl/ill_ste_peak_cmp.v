@@ -62,9 +62,9 @@ module ill_ste_peak_cmp #(
   localparam DIFF_W = EXP_Q_W + 3;
   localparam ALIGN_W = PRODUCT_W + 3;
 
-  // Truncated mantissas keep each side within 2^-(MANT_W-4) of its exact value, so
-  // a difference below 2^(MANT_W+6) of the aligned products may be either
-  // way and goes to the exact comparison.
+  // Truncated mantissas keep each side within 2^-(MANT_W-4) of its exact
+  // value, so a difference below 2^(MANT_W+6) of the aligned products may be
+  // either way and goes to the exact comparison.
   localparam NEAR_BIT = MANT_W + 6;
   localparam [DIFF_W-1:0] DIFF_ALIGN_MAX = 2;
 
