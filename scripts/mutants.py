@@ -229,7 +229,7 @@ def main():
     run_parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
     args = parser.parse_args()
     if args.command == "draw":
-        mapping = dict(item.split("=") for item in args.tests.split(",") if item)
+        mapping = {unit: tests.replace("+", ",") for unit, tests in (item.split("=") for item in args.tests.split(",") if item)}
         args.test_for = lambda unit: mapping.get(unit, "smoke")
         draw(args)
         return 0
