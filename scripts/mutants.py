@@ -176,7 +176,7 @@ def run_one(row, args):
     with open(target, "w") as handle:
         handle.writelines(lines)
     command = [sys.executable, "scripts/run_tests.py", "--build", os.path.join(work, "build"), "--jobs", "1",
-               "--sim", args.sim, "--model", args.model, "--rtl-root", work, "--only", row["test"],
+               "--sim", args.sim, "--model", args.model, "--rtl-root", work, "--only", row["test"].replace("+", ","),
                "--no-targets"]
     result = subprocess.run(command, capture_output=True, text=True)
     log = result.stdout + result.stderr
