@@ -40,6 +40,7 @@
  *   import "DPI-C" function real ste_model_double_disp_a(input int k);
  *   import "DPI-C" function real ste_model_double_disp_l(input int k);
  *   import "DPI-C" function real ste_model_double_ncc(input int k);
+ *   import "DPI-C" function longint ste_model_level_beats(input int level);
  *   import "DPI-C" function int ste_model_errors();
  *
  * regs holds the job registers 0x100 to 0x1FC at index (offset - 0x100) / 4.

@@ -858,6 +858,24 @@ void ste_model_kernel_info(int k, int level, int *info) {
   info[STE_INFO_SEARCHED] = r->searched;
 }
 
+int64_t ste_model_level_beats(int level) {
+  if (level < 0 || level >= last_job.levels || results[level] == NULL) {
+    return 0;
+  }
+  int64_t beats = 0;
+  for (int k = 0; k < kernel_count; k++) {
+    const ste_kernel_t *r = &results[level][k];
+    int64_t chunks = (r->za1c - r->za0c + 1 + 15) / 16;
+    int64_t lines = r->xl1c - r->xl0c + 1;
+    int64_t groups = 1;
+    if (!r->empty) {
+      groups = (int64_t)(r->l_hi - r->l_lo + 1) * ((r->a_hi - r->a_lo + 1 + 15) / 16);
+    }
+    beats += groups * lines * chunks;
+  }
+  return beats;
+}
+
 double ste_model_double_disp_a(int k) { return k >= 0 && k < kernel_count ? double_disp_a[k] : 0.0; }
 
 double ste_model_double_disp_l(int k) { return k >= 0 && k < kernel_count ? double_disp_l[k] : 0.0; }

@@ -182,6 +182,13 @@ double ste_model_double_disp_a(int k); /* full-rate samples */
 double ste_model_double_disp_l(int k); /* lines */
 double ste_model_double_ncc(int k);
 
+/*
+ * Array beats of one level of the last run: for every kernel, its groups
+ * (lateral lags times blocks of 16 axial lags, one group when empty) times
+ * Kl' ceil(Ka' / 16). A busy cycle is one such beat.
+ */
+int64_t ste_model_level_beats(int level);
+
 /* Internal inconsistencies found since start (peak or rsqrt self-checks) */
 int ste_model_errors(void);
 

@@ -20,7 +20,7 @@
 
 static int inconsistencies;
 
-static const char *verdict(int pass) { return pass ? "PASS" : "FAIL"; }
+static const char *verdict(int pass) { return pass ? "PASS" : "MISS"; }
 
 static void report_inconsistency(const char *what, int k, int level) {
   inconsistencies++;
@@ -29,13 +29,16 @@ static void report_inconsistency(const char *what, int k, int level) {
   }
 }
 
-/* Reference job with its three levels */
-static void reference_job(ste_job_t *job) {
+static const char *build_name(int bmode) { return bmode ? "bmode" : "rf"; }
+
+/* Reference job with its three levels, or its coarse and fine levels in the bmode build */
+static void reference_job(ste_job_t *job, int bmode) {
   memset(job, 0, sizeof(*job));
   job->frame_a = BASE_A;
   job->frame_b = BASE_B;
   job->result = BASE_RESULT;
-  job->stride = 4096;
+  job->bmode = bmode;
+  job->stride = bmode ? 2048 : 4096;
   job->samples = 2048;
   job->lines = 128;
   job->z0 = 16;
@@ -44,15 +47,37 @@ static void reference_job(ste_job_t *job) {
   job->x0 = 0;
   job->dx = 2;
   job->nx = 64;
-  job->levels = 3;
   job->window = 15;
   job->threshold = 9830;
   job->level[0] = (ste_level_t){16, 5, 2, 16, 4};
-  job->level[1] = (ste_level_t){32, 5, 1, 8, 2};
-  job->level[2] = (ste_level_t){64, 5, 0, 4, 1};
+  if (bmode) {
+    job->levels = 2;
+    job->level[1] = (ste_level_t){64, 5, 0, 4, 1};
+  } else {
+    job->levels = 3;
+    job->level[1] = (ste_level_t){32, 5, 1, 8, 2};
+    job->level[2] = (ste_level_t){64, 5, 0, 4, 1};
+  }
 }
 
-static int make_frames(const ste_job_t *job, uint64_t seed, double tz, double tx, double strain,
+/* Subtract the mean envelope level of frame A, so the bmode samples have no large constant part */
+static void mean_offset(ste_job_t *job) {
+  if (!job->bmode) {
+    return;
+  }
+  uint8_t *line = (uint8_t *)malloc((size_t)job->samples);
+  uint64_t sum = 0;
+  for (int x = 0; x < job->lines; x++) {
+    ste_mem_read_bytes(job->frame_a + (uint64_t)x * job->stride, line, (size_t)job->samples);
+    for (int z = 0; z < job->samples; z++) {
+      sum += line[z];
+    }
+  }
+  free(line);
+  job->offset = (int)(sum / ((uint64_t)job->lines * (uint64_t)job->samples));
+}
+
+static int make_frames(ste_job_t *job, uint64_t seed, double tz, double tx, double strain,
                        double snr_db) {
   ste_speckle_t p;
   ste_speckle_defaults(&p);
@@ -68,7 +93,9 @@ static int make_frames(const ste_job_t *job, uint64_t seed, double tz, double tx
   p.strain = strain;
   p.snr_db = snr_db;
   ste_mem_clear();
-  return ste_speckle_generate(&p);
+  int status = ste_speckle_generate(&p);
+  mean_offset(job);
+  return status;
 }
 
 static int run_job(const ste_job_t *job, double *seconds) {
@@ -85,7 +112,7 @@ static int run_job(const ste_job_t *job, double *seconds) {
 }
 
 /* Fixed point against the double path */
-static void accuracy(void) {
+static void accuracy(int bmode) {
   static const struct {
     uint64_t seed;
     double tz, tx, strain;
@@ -93,15 +120,16 @@ static void accuracy(void) {
   double sum_a = 0.0, sum_l = 0.0, worst_ncc = 0.0;
   long count = 0, peaks_differ = 0;
 
-  printf("accuracy: fixed point against the double path, reference job, 20 dB SNR\n");
+  printf("accuracy: %s build, fixed point against the double path, reference job%s, 20 dB SNR\n",
+         build_name(bmode), bmode ? " without its middle level, envelope samples" : "");
   for (size_t c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
     ste_job_t job;
     double seconds;
-    reference_job(&job);
+    reference_job(&job, bmode);
     make_frames(&job, cases[c].seed, cases[c].tz, cases[c].tx, cases[c].strain, 20.0);
     int kernels = run_job(&job, &seconds);
-    printf("  case %zu: motion (%.2f, %.2f), strain %.3f, %d kernels, model %.2f s\n", c,
-           cases[c].tz, cases[c].tx, cases[c].strain, kernels, seconds);
+    printf("  case %zu: motion (%.2f, %.2f), strain %.3f, %d kernels, offset %d, model %.2f s\n", c,
+           cases[c].tz, cases[c].tx, cases[c].strain, kernels, job.offset, seconds);
     for (int k = 0; k < kernels; k++) {
       uint64_t r = ste_model_record(k);
       const ste_kernel_t *fine = ste_model_kernel(k, job.levels - 1);
@@ -128,7 +156,7 @@ static void accuracy(void) {
 }
 
 /* Tracking against the known motion */
-static void tracking(void) {
+static void tracking(int bmode) {
   static const struct {
     uint64_t seed;
     double tz, tx;
@@ -141,7 +169,7 @@ static void tracking(void) {
 
   /* Keep every true match inside the frame */
   ste_job_t job;
-  reference_job(&job);
+  reference_job(&job, bmode);
   double z_ref = job.samples / 2.0;
   double largest_axial = 40.0 + fabs(strain) * z_ref;
   double largest_lateral = 3.0;
@@ -159,8 +187,8 @@ static void tracking(void) {
   job.dx = 2;
   job.nx = (job.lines - 1 - 2 * margin_x) / job.dx + 1;
 
-  printf("tracking: %d x %d grid from (%d, %d) step (%d, %d), strain %.3f, %.0f dB SNR\n", job.nz,
-         job.nx, job.z0, job.x0, job.dz, job.dx, strain, snr_db);
+  printf("tracking: %s build, %d x %d grid from (%d, %d) step (%d, %d), strain %.3f, %.0f dB SNR\n",
+         build_name(bmode), job.nz, job.nx, job.z0, job.x0, job.dz, job.dx, strain, snr_db);
   for (size_t c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
     make_frames(&job, cases[c].seed, cases[c].tz, cases[c].tx, strain, snr_db);
     int count = run_job(&job, NULL);
@@ -186,8 +214,8 @@ static void tracking(void) {
         strain_count++;
       }
     }
-    printf("  case %zu: motion (%.1f, %.1f), %d of %d within one sample\n", c, cases[c].tz,
-           cases[c].tx, case_hits, count);
+    printf("  case %zu: motion (%.1f, %.1f), offset %d, %d of %d within one sample\n", c, cases[c].tz,
+           cases[c].tx, job.offset, case_hits, count);
     hits += case_hits;
     kernels += count;
   }
@@ -195,8 +223,8 @@ static void tracking(void) {
   double fraction = kernels ? (double)hits / kernels : 0.0;
   double mean_strain = strain_count ? strain_sum / strain_count : 0.0;
   double strain_error = fabs(mean_strain - strain);
-  printf("  kernels within one sample %.4f, target >= %.2f: %s\n", fraction, TRACKING_HIT_TARGET,
-         verdict(fraction >= TRACKING_HIT_TARGET));
+  printf("  kernels within one sample %.4f (%ld misses of %ld), target >= %.2f: %s\n", fraction,
+         kernels - hits, kernels, TRACKING_HIT_TARGET, verdict(fraction >= TRACKING_HIT_TARGET));
   printf("  mean strain %.6f over %ld kernels, truth %.6f, error %.4f points, target <= %.1f: %s\n",
          mean_strain, strain_count, strain, 100.0 * strain_error, 100.0 * TRACKING_STRAIN_TARGET,
          verdict(strain_count > 0 && strain_error <= TRACKING_STRAIN_TARGET));
@@ -528,11 +556,13 @@ static int crosscheck(const char *directory, uint64_t seed) {
 
 int main(int argc, char **argv) {
   const char *mode = argc > 1 ? argv[1] : "all";
-  if (strcmp(mode, "all") == 0 || strcmp(mode, "accuracy") == 0) {
-    accuracy();
-  }
-  if (strcmp(mode, "all") == 0 || strcmp(mode, "tracking") == 0) {
-    tracking();
+  for (int bmode = 0; bmode <= 1; bmode++) {
+    if (strcmp(mode, "all") == 0 || strcmp(mode, "accuracy") == 0) {
+      accuracy(bmode);
+    }
+    if (strcmp(mode, "all") == 0 || strcmp(mode, "tracking") == 0) {
+      tracking(bmode);
+    }
   }
   if (strcmp(mode, "selftest") == 0) {
     selftest(argc > 2 ? atoi(argv[2]) : 300, argc > 3 ? strtoull(argv[3], NULL, 0) : 1);

@@ -84,6 +84,9 @@ module ill_tb_axi_mem
   write_beat_t write_buffer[$];
   write_response_t response_queue[$];
 
+  // Request order in the shared mode, 1 for a write burst
+  bit order_queue[$];
+
   // Channel tracking
   bit ar_waiting = 1'b0;
   bit aw_waiting = 1'b0;
@@ -214,12 +217,22 @@ module ill_tb_axi_mem
     end
   endtask
 
+  // Retire the oldest request of the shared queue, which must be of the kind that finished
+  task automatic retire_order(input bit is_write);
+    if ((order_queue.size() == 0) || (order_queue[0] != is_write)) begin
+      protocol_error($sformatf("shared queue: %s finished out of order", is_write ? "write" : "read"));
+      return;
+    end
+    void'(order_queue.pop_front());
+  endtask
+
   // Drop everything in flight, as the interconnect does in reset
   task automatic reset_state();
     read_queue.delete();
     write_queue.delete();
     write_buffer.delete();
     response_queue.delete();
+    order_queue.delete();
     ctrl.reads_outstanding = 0;
     ctrl.writes_outstanding = 0;
     ar_waiting = 1'b0;
@@ -244,6 +257,8 @@ module ill_tb_axi_mem
     write_beat_t beat;
     bit [127:0] data;
     bit write_stalled;
+    bit read_turn;
+    bit write_turn;
 
     ctrl.cycle++;
     if (aresetn !== 1'b1) begin
@@ -263,6 +278,7 @@ module ill_tb_axi_mem
         if (read_queue[0].beat > read_queue[0].len) begin
           void'(read_queue.pop_front());
           ctrl.reads_outstanding--;
+          if (ctrl.shared_queue) retire_order(1'b0);
         end
       end
 
@@ -272,6 +288,7 @@ module ill_tb_axi_mem
         void'(response_queue.pop_front());
         ctrl.writes_outstanding--;
         b_present = 1'b0;
+        if (ctrl.shared_queue) retire_order(1'b1);
       end
 
       // Read address channel
@@ -308,6 +325,15 @@ module ill_tb_axi_mem
         if ((ctrl.error_read_burst != 0) && (ctrl.read_bursts == ctrl.error_read_burst)) read_burst.resp = ctrl.error_resp;
         if (ctrl.error_range_read && in_error_range(read_burst.addr, read_burst.len)) read_burst.resp = ctrl.error_resp;
         read_queue.push_back(read_burst);
+        if (ctrl.shared_queue) begin
+          foreach (order_queue[i]) begin
+            if (order_queue[i]) begin
+              ctrl.reads_behind_writes++;
+              break;
+            end
+          end
+          order_queue.push_back(1'b0);
+        end
         ctrl.reads_outstanding++;
         if (ctrl.reads_outstanding > ctrl.reads_outstanding_max) ctrl.reads_outstanding_max = ctrl.reads_outstanding;
       end
@@ -341,6 +367,7 @@ module ill_tb_axi_mem
         if ((ctrl.error_write_burst != 0) && (ctrl.write_bursts == ctrl.error_write_burst)) write_burst.resp = ctrl.error_resp;
         if (ctrl.error_range_write && in_error_range(write_burst.addr, write_burst.len)) write_burst.resp = ctrl.error_resp;
         write_queue.push_back(write_burst);
+        if (ctrl.shared_queue) order_queue.push_back(1'b1);
         ctrl.writes_outstanding++;
         if (ctrl.writes_outstanding > ctrl.writes_outstanding_max) ctrl.writes_outstanding_max = ctrl.writes_outstanding;
         if ((ctrl.write_stall_at_burst != 0) && (ctrl.write_bursts == ctrl.write_stall_at_burst)) begin
@@ -380,8 +407,13 @@ module ill_tb_axi_mem
         protocol_error("write bookkeeping lost a burst");
       end
 
-      // Next read beat
-      if (!r_present && (read_queue.size() > 0) && (read_queue[0].ready_cycle <= ctrl.cycle) && chance(ctrl.r_valid_percent)) begin
+      // Next read beat, in the shared mode only once every earlier request has finished
+      read_turn = !ctrl.shared_queue || ((order_queue.size() > 0) && !order_queue[0]);
+      if (!r_present && (read_queue.size() > 0) && (read_queue[0].ready_cycle <= ctrl.cycle) && !read_turn) begin
+        ctrl.read_cycles_held++;
+      end
+      if (!r_present && read_turn && (read_queue.size() > 0) && (read_queue[0].ready_cycle <= ctrl.cycle) &&
+          chance(ctrl.r_valid_percent)) begin
         // Fail a read burst that starts while a write burst is part-sent
         if (ctrl.error_read_on_open_write && (read_queue[0].beat == 0) && (write_queue.size() > 0) &&
             (write_queue[0].beat > 0)) begin
@@ -424,7 +456,12 @@ module ill_tb_axi_mem
       write_stalled = ctrl.hold_writes || (ctrl.cycle < ctrl.write_stall_until);
       m_axi_arready <= !ctrl.hold_reads && chance(ctrl.ar_ready_percent);
       m_axi_awready <= !write_stalled && chance(ctrl.aw_ready_percent);
-      m_axi_wready <= !write_stalled && !w_hold_for_error && (write_buffer.size() < W_BUFFER_BEATS) &&
+
+      // In the shared mode write data is taken only for the oldest request, once it is a write
+      write_turn = !ctrl.shared_queue ||
+          ((order_queue.size() > 0) && order_queue[0] && (write_queue.size() > 0) && (response_queue.size() == 0));
+      if (m_axi_wvalid && !write_turn) ctrl.write_cycles_held++;
+      m_axi_wready <= !write_stalled && !w_hold_for_error && write_turn && (write_buffer.size() < W_BUFFER_BEATS) &&
           chance(ctrl.w_ready_percent);
     end
   end

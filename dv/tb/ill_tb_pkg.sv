@@ -72,6 +72,7 @@ package ill_tb_pkg;
   import "DPI-C" function real ste_model_double_disp_a(input int k);
   import "DPI-C" function real ste_model_double_disp_l(input int k);
   import "DPI-C" function real ste_model_double_ncc(input int k);
+  import "DPI-C" function longint ste_model_level_beats(input int level);
   import "DPI-C" function int ste_model_errors();
 
   // Pattern kinds
@@ -165,6 +166,12 @@ package ill_tb_pkg;
     int write_stall_at_burst = 0;
     int write_stall_cycles = 0;
 
+    // Serve reads and writes through one in-order queue
+    bit shared_queue = 1'b0;
+    int reads_behind_writes = 0;
+    longint read_cycles_held = 0;
+    longint write_cycles_held = 0;
+
     // Error injection, bursts counted from arm_errors
     int error_read_burst = 0;
     int error_write_burst = 0;
@@ -223,6 +230,31 @@ package ill_tb_pkg;
       error_range_write = 1'b0;
       error_w_hold = 0;
       error_read_on_open_write = 1'b0;
+    endfunction
+
+    // Fixed latencies, every ready and valid at once, one beat per cycle on each channel
+    function void fixed_traffic(input int read_latency, input int b_delay);
+      ar_ready_percent = 100;
+      aw_ready_percent = 100;
+      w_ready_percent = 100;
+      r_valid_percent = 100;
+      b_valid_percent = 100;
+      read_latency_min = read_latency;
+      read_latency_max = read_latency;
+      b_delay_min = b_delay;
+      b_delay_max = b_delay;
+    endfunction
+
+    function string range_text(input int lo, input int hi);
+      return (lo == hi) ? $sformatf("%0d", lo) : $sformatf("%0d to %0d", lo, hi);
+    endfunction
+
+    function string traffic_text();
+      return $sformatf(
+          "read latency %s cycles from AR, write response %s cycles after the last W beat, arready %0d%%, awready %0d%%, wready %0d%%, rvalid %0d%%, bvalid %0d%% of cycles (100%% is one beat per cycle), %s",
+          range_text(read_latency_min, read_latency_max), range_text(b_delay_min, b_delay_max), ar_ready_percent,
+          aw_ready_percent, w_ready_percent, r_valid_percent, b_valid_percent,
+          shared_queue ? "reads and writes served in one in-order queue" : "independent read and write channels");
     endfunction
 
     // Set every channel to a traffic shape: 0 fast, 1 moderate, 2 heavy backpressure
