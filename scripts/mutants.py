@@ -195,7 +195,7 @@ def run(args):
         print("mutants: FAIL, table is empty")
         return 1
     enabled = set(args.units.split(",")) if args.units else set(UNITS)
-    chosen = [row for row in rows if row["unit"] in enabled]
+    chosen = [row for row in rows if row["unit"] in enabled and (not args.ids or row["id"] in args.ids.split(","))]
     print(f"mutants: running {len(chosen)} of {len(rows)} rows")
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -227,6 +227,7 @@ def main():
     run_parser.add_argument("--sim", required=True)
     run_parser.add_argument("--model", required=True)
     run_parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
+    run_parser.add_argument("--ids", default="")
     args = parser.parse_args()
     if args.command == "draw":
         mapping = {unit: tests.replace("+", ",") for unit, tests in (item.split("=") for item in args.tests.split(",") if item)}

@@ -384,4 +384,9 @@ module ill_ste_dma_checker (
   else
     $error("%m: error report %h, expected %h", $sampled(dma_error_data), $sampled(error_expected));
 
+  // The error report reads zero from reset or flush until the first error response
+  error_report_cleared :
+  assert property (@(posedge aclk) disable iff (!aresetn) !error_seen |-> (dma_error_data == '0))
+  else $error("%m: error report %h with no error reported", $sampled(dma_error_data));
+
 endmodule

@@ -65,6 +65,8 @@ module ill_ste_seq_checker (
   logic fill_push;
   logic kdesc_pop;
   logic [1:0] half_owned_reg;
+  logic last_tile_half_reg;
+  logic tile_seen_reg;
   logic [1:0] half_fills_reg[0:1];
   logic fill_search_next_reg;
   logic job_running_reg;
@@ -100,7 +102,13 @@ module ill_ste_seq_checker (
       half_fills_reg[0] <= 2'd0;
       half_fills_reg[1] <= 2'd0;
       fill_search_next_reg <= 1'b0;
+      tile_seen_reg <= 1'b0;
+      last_tile_half_reg <= 1'b0;
     end else begin
+      if (fill_push && !m_fill_desc_data[`ILL_FILL_SEARCH]) begin
+        tile_seen_reg <= 1'b1;
+        last_tile_half_reg <= m_fill_desc_data[`ILL_FILL_HALF];
+      end
       if (fill_push) begin
         fill_search_next_reg <= !m_fill_desc_data[`ILL_FILL_SEARCH];
         if (!m_fill_desc_data[`ILL_FILL_SEARCH]) begin
@@ -279,5 +287,10 @@ module ill_ste_seq_checker (
   lone_kernel_fits :
   assert property (@(posedge aclk) disable iff (!aresetn) (plan_decide && !plan_open) |-> ((plan_ref_area <= `ILL_REF_WORDS) && (plan_search_area <= `ILL_SEARCH_WORDS)))
   else $error("%m: one kernel does not fit a tile");
+
+  // Ping-pong: each tile fills the half the previous tile did not, so fills overlap compute
+  tiles_alternate_halves :
+  assert property (@(posedge aclk) disable iff (!aresetn) (fill_push && !m_fill_desc_data[`ILL_FILL_SEARCH] && tile_seen_reg) |-> (m_fill_desc_data[`ILL_FILL_HALF] != last_tile_half_reg))
+  else $error("%m: two tiles in a row fill half %0d", $sampled(last_tile_half_reg));
 
 endmodule

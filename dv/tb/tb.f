@@ -8,6 +8,7 @@ dv/macros/fakeram7_64x256.v
 dv/macros/fakeregfile_128x64.v
 dv/macros/fakeregfile_64x64.v
 dv/checkers/ill_ste_corr_checker.sv
+dv/checkers/ill_ste_stall_copy_checker.sv
 dv/checkers/ill_ste_div_checker.sv
 dv/checkers/ill_ste_dma_checker.sv
 dv/checkers/ill_ste_fifo_checker.sv
@@ -21,6 +22,7 @@ dv/checkers/ill_ste_subpix_checker.sv
 dv/checkers/ill_ste_tilebuf_checker.sv
 dv/checkers/ill_ste_common_binds.sv
 dv/checkers/ill_ste_corr_bind.sv
+dv/checkers/ill_ste_stall_copy_bind.sv
 dv/checkers/ill_ste_cover.sv
 dv/checkers/ill_ste_dma_bind.sv
 dv/checkers/ill_ste_peak_bind.sv

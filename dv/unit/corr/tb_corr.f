@@ -21,5 +21,7 @@ dv/checkers/ill_ste_skid_checker.sv
 dv/checkers/ill_ste_div_checker.sv
 dv/checkers/ill_ste_common_binds.sv
 dv/checkers/ill_ste_corr_checker.sv
+dv/checkers/ill_ste_stall_copy_checker.sv
 dv/checkers/ill_ste_corr_bind.sv
+dv/checkers/ill_ste_stall_copy_bind.sv
 dv/unit/corr/tb_corr.sv
