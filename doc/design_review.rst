@@ -46,22 +46,22 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A grid spanning the whole frame with motion (+40, +3) puts the true match of some kernels outside the frame, so the tracking target cannot be met.
      - medium
      - The tracking target is measured on a grid set inside the frame by the largest motion plus half a kernel.
-     - The tracking measurement of ``make test``, which prints its geometry and every miss
+     - ``tracking_rtl`` (six motion cases on the engine) and the model's tracking measurement in ``make test``, each printing its geometry and every miss
    * - 8
      - A fine-level column split greedily into tiles leaves a long fill behind a short compute.
      - medium
      - Tiles hold at most 32 kernels, and the search union counts the spread of lateral centres.
-     - Not run yet: the reference-job throughput measurement needs the multi-level sequencer at the top level
+     - ``reference_job``, which prints cycles per level and array busy from the engine's counters
    * - 9
      - An energy lane (31 squares, prefix sum and difference) planned into two adder stages misses the clock.
      - medium
      - Three adder stages for the energy lanes, with C delayed one stage to stay aligned.
-     - The array's unit testbench checks C and E of every lag. Synthesis timing at 360 MHz is not run yet
+     - The array's unit testbench checks C and E of every lag, and ``make synth`` times the energy lanes at 360 MHz at the slow corner
    * - 10
      - A descriptor FIFO of two 64-kernel tiles needs 13.8 Kbit, not the planned 8 Kbit, and the field RAM width was given two ways.
      - low
      - Tiles of 32 kernels give a 64-entry FIFO of 123-bit descriptors. Field entries are 34 bits in 39-bit macro words.
-     - ``large_fifo`` (largest kernel and search on the largest frame). The synthesis memory report is not run yet
+     - ``large_fifo`` (largest kernel and search on the largest frame), and the macro list of ``make synth``
    * - 11
      - A kernel whose legal rectangle is empty produces no group, so its result and zero-energy flag have no source and the job can hang.
      - high
