@@ -79,6 +79,57 @@ module ill_ste_fifo_checker #(
   assert property (push && !flush && empty |=> m_valid && (m_data === $past(s_data)))
   else $error("%m: word pushed into an empty queue did not reach the output");
 
+  // Scoreboard of the words held, in push order
+  logic [WIDTH-1:0] model[$];
+  logic model_empty;
+  logic [WIDTH-1:0] model_head;
+  int model_words;
+  int ready_run;
+
+  always_comb begin
+    model_words = model.size();
+    model_empty = (model_words == 0);
+    model_head  = model_empty ? '0 : model[0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!aresetn || flush) begin
+      model.delete();
+    end else begin
+      if (pop && !model_empty) begin
+        void'(model.pop_front());
+      end
+      if (push) begin
+        model.push_back(s_data);
+      end
+    end
+  end
+
+  // Count cycles of a ready consumer with nothing pushed
+  always_ff @(posedge clk) begin
+    if (!aresetn || flush || !m_ready || push) begin
+      ready_run <= 0;
+    end else if (ready_run <= DEPTH) begin
+      ready_run <= ready_run + 1;
+    end
+  end
+
+  count_matches :
+  assert property (int'(count) == model_words)
+  else $error("%m: count %0d with %0d words pushed and not popped", $sampled(count), $sampled(model_words));
+
+  no_phantom_word :
+  assert property (m_valid |-> !model_empty)
+  else $error("%m: valid with no word held");
+
+  order_kept :
+  assert property (pop |-> (m_data === model_head))
+  else $error("%m: popped %h, expected %h", $sampled(m_data), $sampled(model_head));
+
+  drains_within_depth :
+  assert property ((ready_run >= DEPTH) |-> empty)
+  else $error("%m: %0d words left after %0d cycles of a ready consumer", $sampled(count), $sampled(ready_run));
+
   // Flop storage shows every entry it holds
   if (USE_FLOPS) begin : g_flops
     valid_matches_count :
