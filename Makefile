@@ -51,11 +51,18 @@ synth-%:
 
 # Line and branch coverage of the RTL under Verilator, from every test of the list and the unit testbenches
 COV_JOBS ?= 6
-COV_EXTRA = dv/checkers/ill_ste_cover.sv
+
+.PHONY: coverage formal
 
 coverage:
 	python3 scripts/coverage_report.py --build $(BUILD)/cov --jobs $(COV_JOBS) \
-	  --model "$(MODEL_SRC)" --extra "$(COV_EXTRA)" --exclusions dv/coverage_exclusions.txt
+	  --model "$(MODEL_SRC)" --exclusions dv/coverage_exclusions.txt
+
+# Formal proofs of the FIFO, the job queue and the DMA read requests
+FORMAL_JOBS ?= 4
+
+formal:
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
 
 # Deliberate one-line faults against their tests
 mutants:

@@ -138,7 +138,7 @@ Every stream is a valid and ready pair with a payload laid out in ``rtl/ill_ste_
      - ``ILL_JOB_*``, the oldest queued job. The sequencer returns ``job_done`` with outcome, error and counters when it completes
    * - Read descriptor
      - sequencer, DMA
-     - ``ILL_RDD_*``: byte address of the first line's first sample, stride, bytes per line, lines
+     - ``ILL_RDD_*``: byte address of the first line's first sample, stride, bytes per line, lines. A line holds at most 16,384 bytes
    * - Fill descriptor
      - sequencer, pyramid filter
      - ``ILL_FILL_*``, one per read descriptor, in the same order

@@ -11,10 +11,12 @@ dv/checkers/ill_ste_corr_checker.sv
 dv/checkers/ill_ste_stall_copy_checker.sv
 dv/checkers/ill_ste_div_checker.sv
 dv/checkers/ill_ste_dma_checker.sv
+dv/checkers/ill_ste_dma_rd_checker.sv
 dv/checkers/ill_ste_fifo_checker.sv
 dv/checkers/ill_ste_peak_checker.sv
 dv/checkers/ill_ste_pyramid_checker.sv
 dv/checkers/ill_ste_regs_checker.sv
+dv/checkers/ill_ste_queue_checker.sv
 dv/checkers/ill_ste_seq_checker.sv
 dv/checkers/ill_ste_skid_checker.sv
 dv/checkers/ill_ste_strain_checker.sv
@@ -25,9 +27,11 @@ dv/checkers/ill_ste_corr_bind.sv
 dv/checkers/ill_ste_stall_copy_bind.sv
 dv/checkers/ill_ste_cover.sv
 dv/checkers/ill_ste_dma_bind.sv
+dv/checkers/ill_ste_dma_rd_bind.sv
 dv/checkers/ill_ste_peak_bind.sv
 dv/checkers/ill_ste_pyramid_bind.sv
 dv/checkers/ill_ste_regs_bind.sv
+dv/checkers/ill_ste_queue_bind.sv
 dv/checkers/ill_ste_seq_bind.sv
 dv/checkers/ill_ste_strain_bind.sv
 dv/checkers/ill_ste_subpix_bind.sv
