@@ -40,6 +40,8 @@ Tests
      - Read and write errors in mid-job, with memory compared before and after the error
    * - ``reset_traffic``, ``random_start``
      - Reset in mid-traffic with an access in the first cycle after it, and a start from random register contents
+   * - ``strain_windows``
+     - Every strain window from 3 to 31 on columns of 1 to 40 kernels, masks at the top, middle and bottom of columns, a saturating slope, and the mean strain of a uniform compression
    * - ``reference_job``, ``accuracy_rtl``, ``tracking_rtl``
      - The three targets measured on the engine
 

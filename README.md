@@ -94,13 +94,14 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 1. Timing: the peak unit misses 360 MHz before layout by 44.0 ps in rf and 20.9 ps in bmode (`make synth`), on its 32-bit mantissa multiplies (`u_prep` into `u_prep` and `u_cmp`). The mantissa was widened from 16 bits because smooth bmode data made nearly every comparison a near tie and slowed bmode jobs by up to 50 times. Two pipelining attempts made the slack worse, and the unit is left at its best figure.
 2. Accuracy in the engine test: `accuracy_rtl` (seed 51) misses the accuracy target with 0.0805 sample axial RMS, 0.0279 line lateral RMS and a peak NCC error of 0.0747. Two of 12,288 kernels in the deepest row, whose true match runs past the end of the frame, land on different peaks in the fixed-point and double paths because their coarse centres differ. The engine's records match the fixed-point model exactly, and the model check's fixed seeds meet the target.
 3. bmode tracking: on envelope data 84.6% of kernels land within one sample (target 97%), because the two motions with a fractional lateral shift (1.4 and -2.6 lines) track only about 54% of kernels. The bmode peak NCC error against the double path is 0.0291 (target 2^-10), from three low-NCC edge kernels whose coarse centres round differently.
-4. Peak unit speed on near ties: the exact comparison takes about 20 cycles, so data on which nearly every pair of scores is a near tie runs at about 180 cycles per group instead of about 5. Results stay exact.
-5. `write_error_presented` on the bmode build (seed 24) fails because its stimulus does not land an error while a write beat is presented. It is kept in the list as a known issue.
-6. `read_error` reads the interrupt status before the completion register. When the abort lands between the two reads, the test misses the abort cause, which was seen once with a changed peak pipeline and not on the current design.
-7. Layout, gate-level simulation from unknown state and equivalence of a routed netlist (`make pnr`) have not been run. The reset tree is not timed before layout.
-8. The sequencer holds a 64-entry kernel queue (8.3 Kbit in register-file macros) beside the 64-entry descriptor FIFO, so planning can run two tiles ahead. The storage estimate of the architecture does not include it.
-9. No test lands a write error while a later write burst is part sent or still owes beats, so the cover points `write_error_burst_part_sent` and `write_error_beats_owed` are missed. The no-write-after-error rule for that case is checked by the DMA's assertions in every test but never exercised.
-10. The proof of the RAM-backed FIFO is bounded at depth 12, which leaves its drain-within-depth property vacuous at a depth of 64. Simulation checks that property on every FIFO instance. The read-request proof assumes lines of at most 16,384 bytes, the specification's limit, because a longer line would wrap the burst splitter's beat count.
+4. bmode strain on short columns: in `strain_windows` on the bmode build (seed 370, listed as known) two jobs miss the 0.1-point mean strain target on their own, W 5 with columns of 3 kernels (0.112 points) and W 31 with columns of 8 (0.128 points). The records match the model exactly, and the error over all the test's kernels is 0.007 points.
+5. Peak unit speed on near ties: the exact comparison takes about 20 cycles, so data on which nearly every pair of scores is a near tie runs at about 180 cycles per group instead of about 5. Results stay exact.
+6. `write_error_presented` on the bmode build (seed 24) fails because its stimulus does not land an error while a write beat is presented. It is kept in the list as a known issue.
+7. `read_error` reads the interrupt status before the completion register. When the abort lands between the two reads, the test misses the abort cause, which was seen once with a changed peak pipeline and not on the current design.
+8. Layout, gate-level simulation from unknown state and equivalence of a routed netlist (`make pnr`) have not been run. The reset tree is not timed before layout.
+9. The sequencer holds a 64-entry kernel queue (8.3 Kbit in register-file macros) beside the 64-entry descriptor FIFO, so planning can run two tiles ahead. The storage estimate of the architecture does not include it.
+10. No test lands a write error while a later write burst is part sent or still owes beats, so the cover points `write_error_burst_part_sent` and `write_error_beats_owed` are missed. The no-write-after-error rule for that case is checked by the DMA's assertions in every test but never exercised.
+11. The proof of the RAM-backed FIFO is bounded at depth 12, which leaves its drain-within-depth property vacuous at a depth of 64. Simulation checks that property on every FIFO instance. The read-request proof assumes lines of at most 16,384 bytes, the specification's limit, because a longer line would wrap the burst splitter's beat count.
 
 ## Repository
 
