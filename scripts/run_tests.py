@@ -147,6 +147,9 @@ def main():
         if not tests:
             print(f"test: FAIL, no test named {args.only}")
             return 1
+    if not tests:
+        print("test: FAIL, the test lists hold no test")
+        return 1
     print(f"test: running {len(tests)} simulations on {args.jobs} jobs", flush=True)
     passed, failed, known = 0, [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
