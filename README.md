@@ -85,7 +85,7 @@ Each figure names the make target that measured it. Targets are the requirements
 
 The throughput figures come from a memory that answers reads after 40 cycles and write responses 20 cycles after the last beat, at one beat per cycle with no backpressure. Every record of every test matches the model bit for bit. In the model check, the double path uses the same geometry and integer peak search as the fixed-point path, with NCC and fits in double precision.
 
-The array is synthesized at full size (16 lanes of 16 multipliers) with the real macros: 12 fakeram7_256x256 tile buffers, 8 fakeram7_2048x39 field RAMs (4 in bmode) and 10 register files. Place and route (`make pnr`) has not been run, so no figure here comes from a layout, and no layout at a reduced multiplier count exists yet.
+The array is synthesized at full size (16 lanes of 16 multipliers) with the real macros: 12 fakeram7_256x256 tile buffers, 8 fakeram7_2048x39 field RAMs (4 in bmode) and 10 register files. Place and route has not been run and has no make target yet, so no figure here comes from a layout, and no layout at a reduced multiplier count exists.
 
 ## Known issues
 
@@ -98,7 +98,7 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 5. Peak unit speed on near ties: the exact comparison takes about 20 cycles, so data on which nearly every pair of scores is a near tie runs at about 180 cycles per group instead of about 5. Results stay exact.
 6. `write_error_presented` on the bmode build (seed 24) fails because its stimulus does not land an error while a write beat is presented. It is kept in the list as a known issue.
 7. `read_error` reads the interrupt status before the completion register. When the abort lands between the two reads, the test misses the abort cause, which was seen once with a changed peak pipeline and not on the current design.
-8. Layout, gate-level simulation from unknown state and equivalence of a routed netlist (`make pnr`) have not been run. The reset tree is not timed before layout.
+8. Layout, gate-level simulation from unknown state and equivalence of a routed netlist have not been run, and `make pnr` does not exist yet. The reset tree is not timed before layout.
 9. The sequencer holds a 64-entry kernel queue (8.3 Kbit in register-file macros) beside the 64-entry descriptor FIFO, so planning can run two tiles ahead. The storage estimate of the architecture does not include it.
 10. No test lands a write error while a later write burst is part sent or still owes beats, so the cover points `write_error_burst_part_sent` and `write_error_beats_owed` are missed. The no-write-after-error rule for that case is checked by the DMA's assertions in every test but never exercised.
 11. The proof of the RAM-backed FIFO is bounded at depth 12, which leaves its drain-within-depth property vacuous at a depth of 64. Simulation checks that property on every FIFO instance. The read-request proof assumes lines of at most 16,384 bytes, the specification's limit, because a longer line would wrap the burst splitter's beat count.
