@@ -128,6 +128,10 @@ Offsets are bytes from the slave's base. Unlisted offsets read as zero and ignor
      - ``ERR_ADDR_HI``
      - RO
      - Address of the failing burst, bits 39:32
+   * - 0x02C
+     - ``VERSION``
+     - RO
+     - [15:8] major, [7:0] minor release number, 0x0100 for release 1.0
    * - 0x030
      - ``JOB_CYCLES``
      - RO
@@ -179,8 +183,8 @@ The job registers stage the next job. They are read-write, keep their values aft
      - ``STRAIN``
      - [4:0] window W in kernels, [31:16] NCC threshold, signed Q1.15
    * - 0x12C
-     - ``BMODE_OFFSET``
-     - [7:0] level subtracted from each envelope sample
+     - ``BMODE_MEAN``
+     - [8:0] mean window M in samples, the length of the local mean removed from each envelope sample (bmode build)
    * - 0x130, 0x134
      - ``RESULT_LO``, ``_HI``
      - Byte address of record 0
@@ -245,8 +249,11 @@ A write to ``SUBMIT`` starts the entry check on the staged fields. The check tak
    * - 12
      - ``STRAIN``
      - W is outside 3 to 31
+   * - 13
+     - ``MEAN_WINDOW``
+     - in the bmode build, M is not a power of two from 16 to 256
 
-Fields of unused levels are not checked. The NCC threshold, the tag and the bmode offset accept every value.
+Fields of unused levels are not checked. The NCC threshold and the tag accept every value, and the rf build ignores ``BMODE_MEAN``. Because every register resets to zero, software must write ``BMODE_MEAN`` before the first bmode job.
 
 The queue holds eight jobs, the running job included, which keeps its entry until it completes. Jobs run in submit order. When the engine is idle and not halted it starts the oldest queued job in the cycle after it is queued.
 

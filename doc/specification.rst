@@ -11,7 +11,11 @@ A frame has L lines of N samples. Line x starts at byte ``base + x * stride``, a
 Input samples
 ~~~~~~~~~~~~~
 
-The rf build uses a sample as it is. The bmode build converts an envelope byte e with the job's offset o to ``s = (e - o) * 128``, a signed 16-bit value between -32,640 and 32,640. Samples outside ``0 <= z < N`` are zero after conversion.
+The rf build uses a sample as it is. The bmode build removes the local mean level of each envelope line, because log-compressed envelope is far from zero mean and its raw correlation scores every lag close to the peak. The job's mean window is ``M = 2^m`` samples, with m from 4 to 8. The line's envelope bytes ``e[z]`` are extended at both ends by repeating ``e[0]`` and ``e[N - 1]``, and the window of sample z is centred on it:
+
+``S[z] = sum_{j = z - M/2 .. z + M/2 - 1} e[j]`` and ``s[z] = (128 * (M * e[z] - S[z]) + M / 2) >>> m``.
+
+For M up to 128 this is exactly ``(M * e[z] - S[z]) * 2^(7 - m)``, and for M = 256 it rounds half up. The result is a signed 16-bit value between -32,640 and 32,640. The mean depends on the frame line alone, never on the tile that fetches it. Samples outside ``0 <= z < N`` are zero after conversion.
 
 Decimation
 ~~~~~~~~~~

@@ -1,5 +1,6 @@
 --timescale 1ns/1ps
 +incdir+rtl
++incdir+dv/tb
 -f rtl/ill_ste_rf.f
 rtl/ill_ste_bmode.v
 dv/macros/fakeram7_256x256.v

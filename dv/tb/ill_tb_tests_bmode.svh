@@ -1,0 +1,9 @@
+// bmode mean window tests
+
+    // Run a test of this file by name
+    task run_bmode_test(output bit found);
+      found = 1'b1;
+      case (test_name)
+        default: found = 1'b0;
+      endcase
+    endtask
