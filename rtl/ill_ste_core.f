@@ -35,6 +35,8 @@ rtl/ill_ste_peak.v
 rtl/ill_ste_peak_prep.v
 rtl/ill_ste_peak_cmp.v
 rtl/ill_ste_peak_exact.v
+rtl/ill_ste_peak_tree.v
+rtl/ill_ste_peak_best.v
 rtl/ill_ste_peak_ring.v
 rtl/ill_ste_peak_nbr.v
 rtl/ill_ste_peak_ncc.v

@@ -32,14 +32,23 @@ module ill_ste_peak #(
 
   // Comparator nodes: two for lane pairs, one per beat, one per beat level
   // and the running best
-  localparam NODES = 4 + BEAT_LEVELS;
+  localparam TREE_NODES = 3 + BEAT_LEVELS;
+  localparam NODES = TREE_NODES + 1;
   localparam NODE_W = 3;
-  localparam NODE_BEST = NODES - 1;
+
+  // Admit a group at most once per running-best loop
+  localparam GROUP_CYCLES = 4;
+  localparam GAP_W = 2;
+  localparam GAP_LAST_VALUE = GROUP_CYCLES - 1;
+  localparam [GAP_W-1:0] GAP_LAST = GAP_LAST_VALUE[GAP_W-1:0];
+
+  // Normalize stages
+  localparam PREP_STAGES = 4;
 
   // Candidate fields
   // Keep 32-bit mantissas. Scores of envelope data often differ by 2^-17 or
   // less near the peak, and a narrower rounded compare sends most of those
-  // pairs to the slow exact comparison.
+  // pairs to the exact comparison.
   localparam MANT_W = 32;
   localparam EXP_Q_W = 7;
   localparam EXP_E_W = 6;
@@ -53,7 +62,8 @@ module ill_ste_peak #(
   localparam CAND_LAG_A = CAND_LAG_L + LAG_L_W;
   localparam CAND_CLASS = CAND_LAG_A + LAG_A_W;
   localparam CAND_LEGAL = CAND_CLASS + CLASS_W;
-  localparam CAND_W = CAND_LEGAL + 1;
+  localparam CAND_INEXACT = CAND_LEGAL + 1;
+  localparam CAND_W = CAND_INEXACT + 1;
 
   // Row and kernel numbering
   localparam SEQ_W = 3;
@@ -97,23 +107,19 @@ module ill_ste_peak #(
   reg [LANES*ACC_W-1:0] in_energy_reg;
   reg [BEAT_W-1:0] beat_reg;
   reg row_start_reg;
-  reg spacing_reg;
+  reg [GAP_W-1:0] gap_reg;
   reg [SEQ_W-1:0] seq_reg;
   reg [KTAG_W-1:0] ktag_reg;
 
   // Normalize stages
-  reg r1_valid_reg;
-  reg r2_valid_reg;
-  reg r3_valid_reg;
-  reg [TAG_W-1:0] r1_tag_reg;
-  reg [TAG_W-1:0] r2_tag_reg;
-  reg [TAG_W-1:0] r3_tag_reg;
-  reg r1_row_first_reg;
-  reg r2_row_first_reg;
-  reg r3_row_first_reg;
-  reg [QUAD_W-1:0] r1_quad_reg;
-  reg [QUAD_W-1:0] r2_quad_reg;
-  reg [QUAD_W-1:0] r3_quad_reg;
+  reg [PREP_STAGES-1:0] front_valid_reg;
+  reg [PREP_STAGES*TAG_W-1:0] front_tag_reg;
+  reg [PREP_STAGES-1:0] front_row_first_reg;
+  reg [PREP_STAGES*QUAD_W-1:0] front_quad_reg;
+  wire last_valid = front_valid_reg[PREP_STAGES-1];
+  wire [TAG_W-1:0] last_tag = front_tag_reg[(PREP_STAGES-1)*TAG_W+:TAG_W];
+  wire last_row_first = front_row_first_reg[PREP_STAGES-1];
+  wire [QUAD_W-1:0] last_quad = front_quad_reg[(PREP_STAGES-1)*QUAD_W+:QUAD_W];
 
   wire kernel_ready;
   wire [SEQ_W-1:0] release_seq;
@@ -121,18 +127,17 @@ module ill_ste_peak #(
   wire [NODES*PAYLOAD_W-1:0] node_x_payload;
   wire [NODES*PAYLOAD_W-1:0] node_y_payload;
   wire [NODES-1:0] node_resolve;
-  wire exact_ready;
-  wire exact_valid;
   wire exact_x_greater;
   wire exact_equal;
+  wire exact_start;
 
-  // Freeze the search while a near tie is resolved exactly
+  // Hold the search while near ties are resolved exactly
   wire freeze = |node_near;
   wire advance = !freeze;
 
   // Hold the normalize stages while the slot of the row four back is still needed
-  wire [SEQ_W-1:0] rows_open = r3_tag_reg[TAG_SEQ+:SEQ_W] - release_seq;
-  wire front_hold = r3_valid_reg && r3_row_first_reg && (rows_open > ROWS_OPEN_MAX);
+  wire [SEQ_W-1:0] rows_open = last_tag[TAG_SEQ+:SEQ_W] - release_seq;
+  wire front_hold = last_valid && last_row_first && (rows_open > ROWS_OPEN_MAX);
   wire front_move = advance && !front_hold;
 
   // Issue one beat of four lags
@@ -144,10 +149,10 @@ module ill_ste_peak #(
   wire group_row_last = in_header_reg[`ILL_GH_ROW_LAST] || group_last;
   wire group_empty = in_empty_reg;
   wire beat_last = (beat_reg == BEAT_LAST);
-  wire spacing_ok = (BEATS > 1) || !spacing_reg;
-  wire issue = in_valid_reg && front_move && spacing_ok;
-  wire row_first = (beat_reg == {BEAT_W{1'b0}}) && (row_start_reg || group_first);
-  wire kernel_start = (beat_reg == {BEAT_W{1'b0}}) && group_first;
+  wire beat_first = (beat_reg == {BEAT_W{1'b0}});
+  wire issue = in_valid_reg && front_move && (!beat_first || (gap_reg == {GAP_W{1'b0}}));
+  wire row_first = beat_first && (row_start_reg || group_first);
+  wire kernel_start = beat_first && group_first;
   wire [SEQ_W-1:0] issue_seq = row_first ? (seq_reg + 1'b1) : seq_reg;
   wire [KTAG_W-1:0] issue_ktag = kernel_start ? (ktag_reg + 1'b1) : ktag_reg;
   wire [QUAD_W-1:0] group_quad = group_lag_a[LAG_A_W-1:2] - in_a_lo_quad_reg;
@@ -214,11 +219,15 @@ module ill_ste_peak #(
   always @(posedge aclk) begin
     if (!aresetn || job_flush) begin
       row_start_reg <= 1'b1;
-      spacing_reg <= 1'b0;
+      gap_reg <= {GAP_W{1'b0}};
       seq_reg <= {SEQ_W{1'b1}};
       ktag_reg <= {KTAG_W{1'b1}};
     end else if (front_move) begin
-      spacing_reg <= issue;
+      if (issue && beat_first) begin
+        gap_reg <= GAP_LAST;
+      end else if (gap_reg != {GAP_W{1'b0}}) begin
+        gap_reg <= gap_reg - 1'b1;
+      end
       if (issue) begin
         row_start_reg <= beat_last && group_row_last;
         seq_reg <= issue_seq;
@@ -230,27 +239,17 @@ module ill_ste_peak #(
   // Move beat control down the normalize stages
   always @(posedge aclk) begin
     if (!aresetn || job_flush) begin
-      r1_valid_reg <= 1'b0;
-      r2_valid_reg <= 1'b0;
-      r3_valid_reg <= 1'b0;
+      front_valid_reg <= {PREP_STAGES{1'b0}};
     end else if (front_move) begin
-      r1_valid_reg <= issue;
-      r2_valid_reg <= r1_valid_reg;
-      r3_valid_reg <= r2_valid_reg;
+      front_valid_reg <= {front_valid_reg[PREP_STAGES-2:0], issue};
     end
   end
 
   always @(posedge aclk) begin
     if (front_move) begin
-      r1_tag_reg <= issue_tag;
-      r2_tag_reg <= r1_tag_reg;
-      r3_tag_reg <= r2_tag_reg;
-      r1_row_first_reg <= row_first;
-      r2_row_first_reg <= r1_row_first_reg;
-      r3_row_first_reg <= r2_row_first_reg;
-      r1_quad_reg <= issue_quad;
-      r2_quad_reg <= r1_quad_reg;
-      r3_quad_reg <= r2_quad_reg;
+      front_tag_reg <= {front_tag_reg[(PREP_STAGES-1)*TAG_W-1:0], issue_tag};
+      front_row_first_reg <= {front_row_first_reg[PREP_STAGES-2:0], row_first};
+      front_quad_reg <= {front_quad_reg[(PREP_STAGES-1)*QUAD_W-1:0], issue_quad};
     end
   end
 
@@ -276,48 +275,51 @@ module ill_ste_peak #(
       .count(kernel_count)
   );
 
-  // Normalize four lags
-  wire [BEAT_LANES*CAND_W-1:0] lane_cand;
-  genvar lane;
-  generate
-    for (lane = 0; lane < BEAT_LANES; lane = lane + 1) begin : g_lane
-      wire [ CAND_W-1:0] cand;
-      wire [  ACC_W-1:0] corr;
-      wire [  ACC_W-1:0] energy;
-      wire [LAG_A_W-1:0] lane_step = BEAT_LANES * beat_reg + lane;
+  // Reduce each group's lags to one winner
+  wire [BEAT_LANES*PAYLOAD_W-1:0] lane_payload;
+  wire group_valid;
+  wire [TAG_W-1:0] group_tag;
+  wire [CAND_W-1:0] group_cand;
+  wire [BEAT_LANES-1:0] beat_legal = beat_mask & {BEAT_LANES{!group_empty}};
+  wire [LAG_A_W-1:0] beat_lag_a = group_lag_a + {{(LAG_A_W - BEAT_W - 2) {1'b0}}, beat_reg, 2'b00};
 
-      ill_ste_peak_prep #(
-          .MANT_W (MANT_W),
-          .EXP_Q_W(EXP_Q_W),
-          .EXP_E_W(EXP_E_W),
-          .CLASS_W(CLASS_W)
-      ) u_prep (
-          .clk(aclk),
-          .enable(front_move),
-          .in_legal(beat_mask[lane] && !group_empty),
-          .in_corr(beat_corr[lane*ACC_W+:ACC_W]),
-          .in_energy(beat_energy[lane*ACC_W+:ACC_W]),
-          .in_lag_a(group_lag_a + lane_step),
-          .in_lag_l(group_lag_l),
-          .out_legal(cand[CAND_LEGAL]),
-          .out_class(cand[CAND_CLASS+:CLASS_W]),
-          .out_lag_a(cand[CAND_LAG_A+:LAG_A_W]),
-          .out_lag_l(cand[CAND_LAG_L+:LAG_L_W]),
-          .out_mant_q(cand[CAND_MANT_Q+:MANT_W]),
-          .out_exp_q(cand[CAND_EXP_Q+:EXP_Q_W]),
-          .out_mant_e(cand[CAND_MANT_E+:MANT_W]),
-          .out_exp_e(cand[CAND_EXP_E+:EXP_E_W]),
-          .out_corr(corr),
-          .out_energy(energy)
-      );
-
-      assign cand[PAYLOAD_W-1:0] = {corr, energy};
-      assign lane_cand[lane*CAND_W+:CAND_W] = cand;
-    end
-  endgenerate
+  ill_ste_peak_tree #(
+      .MANT_W(MANT_W),
+      .EXP_Q_W(EXP_Q_W),
+      .EXP_E_W(EXP_E_W),
+      .CLASS_W(CLASS_W),
+      .TAG_W(TAG_W),
+      .TAG_BEAT(TAG_BEAT),
+      .CAND_W(CAND_W),
+      .BEAT_LANES(BEAT_LANES),
+      .BEAT_LEVELS(BEAT_LEVELS),
+      .NODES(TREE_NODES)
+  ) u_tree (
+      .clk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .advance(advance),
+      .front_move(front_move),
+      .beat_legal(beat_legal),
+      .beat_corr(beat_corr),
+      .beat_energy(beat_energy),
+      .beat_lag_a(beat_lag_a),
+      .beat_lag_l(group_lag_l),
+      .in_valid(last_valid && !front_hold),
+      .in_tag(last_tag),
+      .lane_payload(lane_payload),
+      .m_group_valid(group_valid),
+      .m_group_tag(group_tag),
+      .m_group_cand(group_cand),
+      .node_near(node_near[TREE_NODES-1:0]),
+      .node_x_payload(node_x_payload[TREE_NODES*PAYLOAD_W-1:0]),
+      .node_y_payload(node_y_payload[TREE_NODES*PAYLOAD_W-1:0]),
+      .node_resolve(node_resolve[TREE_NODES-1:0]),
+      .resolve_x_greater(exact_x_greater),
+      .resolve_equal(exact_equal)
+  );
 
   // Store the beat in the ring
-  wire [BEAT_LANES*PAYLOAD_W-1:0] ring_write_data;
   wire [2*ACC_W-1:0] ring_read_data;
   wire ring_read_valid;
   wire [SLOT_W-1:0] ring_read_slot;
@@ -326,12 +328,6 @@ module ill_ste_peak #(
   wire [LAG_L_W-1:0] ring_read_lag_l;
   wire ring_read_tag_match;
 
-  generate
-    for (lane = 0; lane < BEAT_LANES; lane = lane + 1) begin : g_ring_lane
-      assign ring_write_data[lane*PAYLOAD_W+:PAYLOAD_W] = lane_cand[lane*CAND_W+:PAYLOAD_W];
-    end
-  endgenerate
-
   ill_ste_peak_ring #(
       .SLOT_W(SLOT_W),
       .KTAG_W(KTAG_W)
@@ -339,13 +335,13 @@ module ill_ste_peak #(
       .clk(aclk),
       .aresetn(aresetn),
       .flush(job_flush),
-      .write_valid(r3_valid_reg && front_move),
-      .write_row_first(r3_row_first_reg),
-      .write_slot(r3_tag_reg[TAG_SEQ+:SLOT_W]),
-      .write_quad(r3_quad_reg),
-      .write_ktag(r3_tag_reg[TAG_KTAG+:KTAG_W]),
-      .write_lag_l(r3_tag_reg[TAG_ROW_LAG+:LAG_L_W]),
-      .write_data(ring_write_data),
+      .write_valid(last_valid && front_move),
+      .write_row_first(last_row_first),
+      .write_slot(last_tag[TAG_SEQ+:SLOT_W]),
+      .write_quad(last_quad),
+      .write_ktag(last_tag[TAG_KTAG+:KTAG_W]),
+      .write_lag_l(last_tag[TAG_ROW_LAG+:LAG_L_W]),
+      .write_data(lane_payload),
       .read_valid(ring_read_valid),
       .read_slot(ring_read_slot),
       .read_offset(ring_read_offset),
@@ -355,276 +351,36 @@ module ill_ste_peak #(
       .read_tag_match(ring_read_tag_match)
   );
 
-  // Reduce lane pairs
-  wire [1:0] pair_valid;
-  wire [2*TAG_W-1:0] pair_tag;
-  wire [2*CAND_W-1:0] pair_cand;
-  genvar pair;
-  generate
-    for (pair = 0; pair < 2; pair = pair + 1) begin : g_pair
-      wire [CAND_W-1:0] x_cand = lane_cand[(2*pair)*CAND_W+:CAND_W];
-      wire [CAND_W-1:0] y_cand = lane_cand[(2*pair+1)*CAND_W+:CAND_W];
-      wire [CAND_W-1:0] w_cand;
-
-      ill_ste_peak_cmp #(
-          .MANT_W(MANT_W),
-          .EXP_Q_W(EXP_Q_W),
-          .EXP_E_W(EXP_E_W),
-          .CLASS_W(CLASS_W),
-          .PAYLOAD_W(PAYLOAD_W),
-          .TAG_W(TAG_W)
-      ) u_cmp (
-          .clk(aclk),
-          .aresetn(aresetn),
-          .flush(job_flush),
-          .advance(advance),
-          .in_valid(r3_valid_reg && !front_hold),
-          .in_tag(r3_tag_reg),
-          .x_legal(x_cand[CAND_LEGAL]),
-          .x_class(x_cand[CAND_CLASS+:CLASS_W]),
-          .x_lag_a(x_cand[CAND_LAG_A+:LAG_A_W]),
-          .x_lag_l(x_cand[CAND_LAG_L+:LAG_L_W]),
-          .x_mant_q(x_cand[CAND_MANT_Q+:MANT_W]),
-          .x_exp_q(x_cand[CAND_EXP_Q+:EXP_Q_W]),
-          .x_mant_e(x_cand[CAND_MANT_E+:MANT_W]),
-          .x_exp_e(x_cand[CAND_EXP_E+:EXP_E_W]),
-          .x_payload(x_cand[PAYLOAD_W-1:0]),
-          .y_legal(y_cand[CAND_LEGAL]),
-          .y_class(y_cand[CAND_CLASS+:CLASS_W]),
-          .y_lag_a(y_cand[CAND_LAG_A+:LAG_A_W]),
-          .y_lag_l(y_cand[CAND_LAG_L+:LAG_L_W]),
-          .y_mant_q(y_cand[CAND_MANT_Q+:MANT_W]),
-          .y_exp_q(y_cand[CAND_EXP_Q+:EXP_Q_W]),
-          .y_mant_e(y_cand[CAND_MANT_E+:MANT_W]),
-          .y_exp_e(y_cand[CAND_EXP_E+:EXP_E_W]),
-          .y_payload(y_cand[PAYLOAD_W-1:0]),
-          .out_valid(pair_valid[pair]),
-          .out_tag(pair_tag[pair*TAG_W+:TAG_W]),
-          .out_near(node_near[pair]),
-          .out_x_payload(node_x_payload[pair*PAYLOAD_W+:PAYLOAD_W]),
-          .out_y_payload(node_y_payload[pair*PAYLOAD_W+:PAYLOAD_W]),
-          .resolve(node_resolve[pair]),
-          .resolve_x_greater(exact_x_greater),
-          .resolve_equal(exact_equal),
-          .w_legal(w_cand[CAND_LEGAL]),
-          .w_class(w_cand[CAND_CLASS+:CLASS_W]),
-          .w_lag_a(w_cand[CAND_LAG_A+:LAG_A_W]),
-          .w_lag_l(w_cand[CAND_LAG_L+:LAG_L_W]),
-          .w_mant_q(w_cand[CAND_MANT_Q+:MANT_W]),
-          .w_exp_q(w_cand[CAND_EXP_Q+:EXP_Q_W]),
-          .w_mant_e(w_cand[CAND_MANT_E+:MANT_W]),
-          .w_exp_e(w_cand[CAND_EXP_E+:EXP_E_W]),
-          .w_payload(w_cand[PAYLOAD_W-1:0])
-      );
-
-      assign pair_cand[pair*CAND_W+:CAND_W] = w_cand;
-    end
-  endgenerate
-
-  // Streams of winners, one per beat level
-  wire [BEAT_LEVELS:0] stream_valid;
-  wire [(BEAT_LEVELS+1)*TAG_W-1:0] stream_tag;
-  wire [(BEAT_LEVELS+1)*CAND_W-1:0] stream_cand;
-
-  // Reduce the beat
-  wire [CAND_W-1:0] beat_x = pair_cand[CAND_W-1:0];
-  wire [CAND_W-1:0] beat_y = pair_cand[2*CAND_W-1:CAND_W];
-  wire [CAND_W-1:0] beat_w;
-  localparam NODE_BEAT = 2;
-
-  ill_ste_peak_cmp #(
-      .MANT_W(MANT_W),
-      .EXP_Q_W(EXP_Q_W),
-      .EXP_E_W(EXP_E_W),
-      .CLASS_W(CLASS_W),
-      .PAYLOAD_W(PAYLOAD_W),
-      .TAG_W(TAG_W)
-  ) u_beat_cmp (
-      .clk(aclk),
-      .aresetn(aresetn),
-      .flush(job_flush),
-      .advance(advance),
-      .in_valid(pair_valid[0]),
-      .in_tag(pair_tag[TAG_W-1:0]),
-      .x_legal(beat_x[CAND_LEGAL]),
-      .x_class(beat_x[CAND_CLASS+:CLASS_W]),
-      .x_lag_a(beat_x[CAND_LAG_A+:LAG_A_W]),
-      .x_lag_l(beat_x[CAND_LAG_L+:LAG_L_W]),
-      .x_mant_q(beat_x[CAND_MANT_Q+:MANT_W]),
-      .x_exp_q(beat_x[CAND_EXP_Q+:EXP_Q_W]),
-      .x_mant_e(beat_x[CAND_MANT_E+:MANT_W]),
-      .x_exp_e(beat_x[CAND_EXP_E+:EXP_E_W]),
-      .x_payload(beat_x[PAYLOAD_W-1:0]),
-      .y_legal(beat_y[CAND_LEGAL]),
-      .y_class(beat_y[CAND_CLASS+:CLASS_W]),
-      .y_lag_a(beat_y[CAND_LAG_A+:LAG_A_W]),
-      .y_lag_l(beat_y[CAND_LAG_L+:LAG_L_W]),
-      .y_mant_q(beat_y[CAND_MANT_Q+:MANT_W]),
-      .y_exp_q(beat_y[CAND_EXP_Q+:EXP_Q_W]),
-      .y_mant_e(beat_y[CAND_MANT_E+:MANT_W]),
-      .y_exp_e(beat_y[CAND_EXP_E+:EXP_E_W]),
-      .y_payload(beat_y[PAYLOAD_W-1:0]),
-      .out_valid(stream_valid[0]),
-      .out_tag(stream_tag[TAG_W-1:0]),
-      .out_near(node_near[NODE_BEAT]),
-      .out_x_payload(node_x_payload[NODE_BEAT*PAYLOAD_W+:PAYLOAD_W]),
-      .out_y_payload(node_y_payload[NODE_BEAT*PAYLOAD_W+:PAYLOAD_W]),
-      .resolve(node_resolve[NODE_BEAT]),
-      .resolve_x_greater(exact_x_greater),
-      .resolve_equal(exact_equal),
-      .w_legal(beat_w[CAND_LEGAL]),
-      .w_class(beat_w[CAND_CLASS+:CLASS_W]),
-      .w_lag_a(beat_w[CAND_LAG_A+:LAG_A_W]),
-      .w_lag_l(beat_w[CAND_LAG_L+:LAG_L_W]),
-      .w_mant_q(beat_w[CAND_MANT_Q+:MANT_W]),
-      .w_exp_q(beat_w[CAND_EXP_Q+:EXP_Q_W]),
-      .w_mant_e(beat_w[CAND_MANT_E+:MANT_W]),
-      .w_exp_e(beat_w[CAND_EXP_E+:EXP_E_W]),
-      .w_payload(beat_w[PAYLOAD_W-1:0])
-  );
-
-  assign stream_cand[CAND_W-1:0] = beat_w;
-
-  // Pair beats, then pairs of beats, holding the earlier one of each pair
-  genvar level;
-  generate
-    for (level = 0; level < BEAT_LEVELS; level = level + 1) begin : g_level
-      localparam NODE = NODE_BEAT + 1 + level;
-      reg [CAND_W-1:0] pending_reg;
-      wire in_valid = stream_valid[level];
-      wire [TAG_W-1:0] in_tag = stream_tag[level*TAG_W+:TAG_W];
-      wire [CAND_W-1:0] y_cand = stream_cand[level*CAND_W+:CAND_W];
-      wire second = in_tag[TAG_BEAT+level];
-      wire [CAND_W-1:0] w_cand;
-
-      always @(posedge aclk) begin
-        if (advance && in_valid && !second) begin
-          pending_reg <= y_cand;
-        end
-      end
-
-      ill_ste_peak_cmp #(
-          .MANT_W(MANT_W),
-          .EXP_Q_W(EXP_Q_W),
-          .EXP_E_W(EXP_E_W),
-          .CLASS_W(CLASS_W),
-          .PAYLOAD_W(PAYLOAD_W),
-          .TAG_W(TAG_W)
-      ) u_cmp (
-          .clk(aclk),
-          .aresetn(aresetn),
-          .flush(job_flush),
-          .advance(advance),
-          .in_valid(in_valid && second),
-          .in_tag(in_tag),
-          .x_legal(pending_reg[CAND_LEGAL]),
-          .x_class(pending_reg[CAND_CLASS+:CLASS_W]),
-          .x_lag_a(pending_reg[CAND_LAG_A+:LAG_A_W]),
-          .x_lag_l(pending_reg[CAND_LAG_L+:LAG_L_W]),
-          .x_mant_q(pending_reg[CAND_MANT_Q+:MANT_W]),
-          .x_exp_q(pending_reg[CAND_EXP_Q+:EXP_Q_W]),
-          .x_mant_e(pending_reg[CAND_MANT_E+:MANT_W]),
-          .x_exp_e(pending_reg[CAND_EXP_E+:EXP_E_W]),
-          .x_payload(pending_reg[PAYLOAD_W-1:0]),
-          .y_legal(y_cand[CAND_LEGAL]),
-          .y_class(y_cand[CAND_CLASS+:CLASS_W]),
-          .y_lag_a(y_cand[CAND_LAG_A+:LAG_A_W]),
-          .y_lag_l(y_cand[CAND_LAG_L+:LAG_L_W]),
-          .y_mant_q(y_cand[CAND_MANT_Q+:MANT_W]),
-          .y_exp_q(y_cand[CAND_EXP_Q+:EXP_Q_W]),
-          .y_mant_e(y_cand[CAND_MANT_E+:MANT_W]),
-          .y_exp_e(y_cand[CAND_EXP_E+:EXP_E_W]),
-          .y_payload(y_cand[PAYLOAD_W-1:0]),
-          .out_valid(stream_valid[level+1]),
-          .out_tag(stream_tag[(level+1)*TAG_W+:TAG_W]),
-          .out_near(node_near[NODE]),
-          .out_x_payload(node_x_payload[NODE*PAYLOAD_W+:PAYLOAD_W]),
-          .out_y_payload(node_y_payload[NODE*PAYLOAD_W+:PAYLOAD_W]),
-          .resolve(node_resolve[NODE]),
-          .resolve_x_greater(exact_x_greater),
-          .resolve_equal(exact_equal),
-          .w_legal(w_cand[CAND_LEGAL]),
-          .w_class(w_cand[CAND_CLASS+:CLASS_W]),
-          .w_lag_a(w_cand[CAND_LAG_A+:LAG_A_W]),
-          .w_lag_l(w_cand[CAND_LAG_L+:LAG_L_W]),
-          .w_mant_q(w_cand[CAND_MANT_Q+:MANT_W]),
-          .w_exp_q(w_cand[CAND_EXP_Q+:EXP_Q_W]),
-          .w_mant_e(w_cand[CAND_MANT_E+:MANT_W]),
-          .w_exp_e(w_cand[CAND_EXP_E+:EXP_E_W]),
-          .w_payload(w_cand[PAYLOAD_W-1:0])
-      );
-
-      assign stream_cand[(level+1)*CAND_W+:CAND_W] = w_cand;
-    end
-  endgenerate
-
-  // Keep the running best. The comparison loop is two cycles, so its own
-  // result is bypassed and groups must arrive at least two cycles apart.
-  wire group_valid = stream_valid[BEAT_LEVELS];
-  wire [TAG_W-1:0] group_tag = stream_tag[BEAT_LEVELS*TAG_W+:TAG_W];
-  wire [CAND_W-1:0] group_cand = stream_cand[BEAT_LEVELS*CAND_W+:CAND_W];
+  // Keep the running best, once per group
   wire best_valid;
   wire [TAG_W-1:0] best_tag;
   wire [CAND_W-1:0] best_w;
-  reg [CAND_W-1:0] best_reg;
-  wire [CAND_W-1:0] best_current = best_valid ? best_w : best_reg;
-  wire best_x_legal = best_current[CAND_LEGAL] && !group_tag[TAG_GROUP_FIRST];
 
-  always @(posedge aclk) begin
-    if (advance && best_valid) begin
-      best_reg <= best_w;
-    end
-  end
-
-  ill_ste_peak_cmp #(
+  ill_ste_peak_best #(
       .MANT_W(MANT_W),
       .EXP_Q_W(EXP_Q_W),
       .EXP_E_W(EXP_E_W),
       .CLASS_W(CLASS_W),
-      .PAYLOAD_W(PAYLOAD_W),
-      .TAG_W(TAG_W)
-  ) u_best_cmp (
+      .TAG_W(TAG_W),
+      .TAG_GROUP_FIRST(TAG_GROUP_FIRST),
+      .CAND_W(CAND_W)
+  ) u_best (
       .clk(aclk),
       .aresetn(aresetn),
       .flush(job_flush),
       .advance(advance),
-      .in_valid(group_valid),
-      .in_tag(group_tag),
-      .x_legal(best_x_legal),
-      .x_class(best_current[CAND_CLASS+:CLASS_W]),
-      .x_lag_a(best_current[CAND_LAG_A+:LAG_A_W]),
-      .x_lag_l(best_current[CAND_LAG_L+:LAG_L_W]),
-      .x_mant_q(best_current[CAND_MANT_Q+:MANT_W]),
-      .x_exp_q(best_current[CAND_EXP_Q+:EXP_Q_W]),
-      .x_mant_e(best_current[CAND_MANT_E+:MANT_W]),
-      .x_exp_e(best_current[CAND_EXP_E+:EXP_E_W]),
-      .x_payload(best_current[PAYLOAD_W-1:0]),
-      .y_legal(group_cand[CAND_LEGAL]),
-      .y_class(group_cand[CAND_CLASS+:CLASS_W]),
-      .y_lag_a(group_cand[CAND_LAG_A+:LAG_A_W]),
-      .y_lag_l(group_cand[CAND_LAG_L+:LAG_L_W]),
-      .y_mant_q(group_cand[CAND_MANT_Q+:MANT_W]),
-      .y_exp_q(group_cand[CAND_EXP_Q+:EXP_Q_W]),
-      .y_mant_e(group_cand[CAND_MANT_E+:MANT_W]),
-      .y_exp_e(group_cand[CAND_EXP_E+:EXP_E_W]),
-      .y_payload(group_cand[PAYLOAD_W-1:0]),
-      .out_valid(best_valid),
-      .out_tag(best_tag),
-      .out_near(node_near[NODE_BEST]),
-      .out_x_payload(node_x_payload[NODE_BEST*PAYLOAD_W+:PAYLOAD_W]),
-      .out_y_payload(node_y_payload[NODE_BEST*PAYLOAD_W+:PAYLOAD_W]),
-      .resolve(node_resolve[NODE_BEST]),
+      .s_group_valid(group_valid),
+      .s_group_tag(group_tag),
+      .s_group_cand(group_cand),
+      .m_best_valid(best_valid),
+      .m_best_tag(best_tag),
+      .m_best_cand(best_w),
+      .near(node_near[NODES-1]),
+      .near_x_payload(node_x_payload[(NODES-1)*PAYLOAD_W+:PAYLOAD_W]),
+      .near_y_payload(node_y_payload[(NODES-1)*PAYLOAD_W+:PAYLOAD_W]),
+      .resolve(node_resolve[NODES-1]),
       .resolve_x_greater(exact_x_greater),
-      .resolve_equal(exact_equal),
-      .w_legal(best_w[CAND_LEGAL]),
-      .w_class(best_w[CAND_CLASS+:CLASS_W]),
-      .w_lag_a(best_w[CAND_LAG_A+:LAG_A_W]),
-      .w_lag_l(best_w[CAND_LAG_L+:LAG_L_W]),
-      .w_mant_q(best_w[CAND_MANT_Q+:MANT_W]),
-      .w_exp_q(best_w[CAND_EXP_Q+:EXP_Q_W]),
-      .w_mant_e(best_w[CAND_MANT_E+:MANT_W]),
-      .w_exp_e(best_w[CAND_EXP_E+:EXP_E_W]),
-      .w_payload(best_w[PAYLOAD_W-1:0])
+      .resolve_equal(exact_equal)
   );
 
   // Report the best lag at the end of every row
@@ -661,58 +417,22 @@ module ill_ste_peak #(
       .count(event_count)
   );
 
-  // Resolve near ties one at a time, lowest node first
-  reg [NODE_W-1:0] near_pick;
-  reg [NODE_W-1:0] exact_node_reg;
-  integer node;
-
-  always @(*) begin
-    near_pick = {NODE_W{1'b0}};
-    for (node = NODES - 1; node >= 0; node = node - 1) begin
-      if (node_near[node]) begin
-        near_pick = node[NODE_W-1:0];
-      end
-    end
-  end
-
-  localparam NODE_SLOTS = 1 << NODE_W;
-  wire exact_start = freeze && exact_ready;
-  wire [NODE_SLOTS*PAYLOAD_W-1:0] x_payload_slots = {
-    {((NODE_SLOTS - NODES) * PAYLOAD_W) {1'b0}}, node_x_payload
-  };
-  wire [NODE_SLOTS*PAYLOAD_W-1:0] y_payload_slots = {
-    {((NODE_SLOTS - NODES) * PAYLOAD_W) {1'b0}}, node_y_payload
-  };
-  wire [PAYLOAD_W-1:0] exact_x = x_payload_slots[near_pick*PAYLOAD_W+:PAYLOAD_W];
-  wire [PAYLOAD_W-1:0] exact_y = y_payload_slots[near_pick*PAYLOAD_W+:PAYLOAD_W];
-
-  always @(posedge aclk) begin
-    if (exact_start) begin
-      exact_node_reg <= near_pick;
-    end
-  end
-
-  ill_ste_peak_exact u_exact (
+  // Resolve near ties exactly, those of one cycle back to back
+  ill_ste_peak_exact #(
+      .NODES (NODES),
+      .NODE_W(NODE_W)
+  ) u_exact (
       .clk(aclk),
       .aresetn(aresetn),
       .flush(job_flush),
-      .s_valid(exact_start),
-      .s_ready(exact_ready),
-      .s_x_corr(exact_x[PAYLOAD_W-1:ACC_W]),
-      .s_x_energy(exact_x[ACC_W-1:0]),
-      .s_y_corr(exact_y[PAYLOAD_W-1:ACC_W]),
-      .s_y_energy(exact_y[ACC_W-1:0]),
-      .m_valid(exact_valid),
-      .m_x_greater(exact_x_greater),
-      .m_equal(exact_equal)
+      .node_near(node_near),
+      .node_x_payload(node_x_payload),
+      .node_y_payload(node_y_payload),
+      .node_resolve(node_resolve),
+      .resolve_x_greater(exact_x_greater),
+      .resolve_equal(exact_equal),
+      .accept(exact_start)
   );
-
-  genvar resolve_node;
-  generate
-    for (resolve_node = 0; resolve_node < NODES; resolve_node = resolve_node + 1) begin : g_resolve
-      assign node_resolve[resolve_node] = exact_valid && (exact_node_reg == resolve_node);
-    end
-  endgenerate
 
   // Read the neighbours and form the kernel record
   wire record_valid;
@@ -809,7 +529,8 @@ module ill_ste_peak #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire event_overflow = event_push && !event_ready;
   wire overflow = event_overflow || ncc_overflow;
-  wire unused_taps = ^{overflow, ring_read_tag_match, kernel_count, event_count, pair_valid[1], pair_tag[2*TAG_W-1:TAG_W], best_tag};
+  wire unused_taps = ^{overflow, ring_read_tag_match, kernel_count, event_count, exact_start, best_tag, best_w[CAND_W-1:CAND_LEGAL+1],
+                       best_w[CAND_LAG_L-1:PAYLOAD_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -3,12 +3,13 @@
 `include "ill_ste_defs.vh"
 
 module ill_ste_peak_cmp #(
-    parameter MANT_W = 16,
+    parameter MANT_W = 32,
     parameter EXP_Q_W = 7,
     parameter EXP_E_W = 6,
     parameter CLASS_W = 2,
     parameter PAYLOAD_W = 96,
-    parameter TAG_W = 8
+    parameter TAG_W = 8,
+    parameter CAND_W = 1 + 1 + CLASS_W + `ILL_LAG_A_W + `ILL_LAG_L_W + 2 * MANT_W + EXP_Q_W + EXP_E_W + PAYLOAD_W
 ) (
     input wire clk,
     input wire aresetn,
@@ -16,24 +17,8 @@ module ill_ste_peak_cmp #(
     input wire advance,
     input wire in_valid,
     input wire [TAG_W-1:0] in_tag,
-    input wire x_legal,
-    input wire [CLASS_W-1:0] x_class,
-    input wire [`ILL_LAG_A_W-1:0] x_lag_a,
-    input wire [`ILL_LAG_L_W-1:0] x_lag_l,
-    input wire [MANT_W-1:0] x_mant_q,
-    input wire [EXP_Q_W-1:0] x_exp_q,
-    input wire [MANT_W-1:0] x_mant_e,
-    input wire [EXP_E_W-1:0] x_exp_e,
-    input wire [PAYLOAD_W-1:0] x_payload,
-    input wire y_legal,
-    input wire [CLASS_W-1:0] y_class,
-    input wire [`ILL_LAG_A_W-1:0] y_lag_a,
-    input wire [`ILL_LAG_L_W-1:0] y_lag_l,
-    input wire [MANT_W-1:0] y_mant_q,
-    input wire [EXP_Q_W-1:0] y_exp_q,
-    input wire [MANT_W-1:0] y_mant_e,
-    input wire [EXP_E_W-1:0] y_exp_e,
-    input wire [PAYLOAD_W-1:0] y_payload,
+    input wire [CAND_W-1:0] x_cand,
+    input wire [CAND_W-1:0] y_cand,
     output wire out_valid,
     output wire [TAG_W-1:0] out_tag,
     output wire out_near,
@@ -42,25 +27,37 @@ module ill_ste_peak_cmp #(
     input wire resolve,
     input wire resolve_x_greater,
     input wire resolve_equal,
-    output wire w_legal,
-    output wire [CLASS_W-1:0] w_class,
-    output wire [`ILL_LAG_A_W-1:0] w_lag_a,
-    output wire [`ILL_LAG_L_W-1:0] w_lag_l,
-    output wire [MANT_W-1:0] w_mant_q,
-    output wire [EXP_Q_W-1:0] w_exp_q,
-    output wire [MANT_W-1:0] w_mant_e,
-    output wire [EXP_E_W-1:0] w_exp_e,
-    output wire [PAYLOAD_W-1:0] w_payload
+    output wire [CAND_W-1:0] w_cand
 );
+
+  // Candidate fields
+  localparam CAND_EXP_E = PAYLOAD_W;
+  localparam CAND_MANT_E = CAND_EXP_E + EXP_E_W;
+  localparam CAND_EXP_Q = CAND_MANT_E + MANT_W;
+  localparam CAND_MANT_Q = CAND_EXP_Q + EXP_Q_W;
+  localparam CAND_LAG_L = CAND_MANT_Q + MANT_W;
+  localparam CAND_LAG_A = CAND_LAG_L + `ILL_LAG_L_W;
+  localparam CAND_CLASS = CAND_LAG_A + `ILL_LAG_A_W;
+  localparam CAND_LEGAL = CAND_CLASS + CLASS_W;
+  localparam CAND_INEXACT = CAND_LEGAL + 1;
 
   // Score classes, ranked negative, zero, positive
   localparam [CLASS_W-1:0] CLASS_ZERO = 2'd0;
   localparam [CLASS_W-1:0] CLASS_POSITIVE = 2'd1;
   localparam [CLASS_W-1:0] CLASS_NEGATIVE = 2'd2;
 
+  localparam HALF_W = MANT_W / 2;
+  localparam BYTE_W = 8;
+  localparam BYTES = MANT_W / BYTE_W;
+  localparam PARTS = 2 * BYTES;
+  localparam PART_W = HALF_W + BYTE_W;
+  localparam SHIFTED_W = PART_W + 2;
+  localparam ROWS = 2 * PARTS + 1;
   localparam PRODUCT_W = 2 * MANT_W;
   localparam DIFF_W = EXP_Q_W + 3;
-  localparam ALIGN_W = PRODUCT_W + 3;
+  localparam SUM_W = PRODUCT_W + 4;
+  localparam LOW_W = SUM_W / 2;
+  localparam HIGH_W = SUM_W - LOW_W;
 
   // Truncated mantissas keep each side within 2^-(MANT_W-4) of its exact
   // value, so a difference below 2^(MANT_W+6) of the aligned products may be
@@ -68,27 +65,51 @@ module ill_ste_peak_cmp #(
   localparam NEAR_BIT = MANT_W + 6;
   localparam [DIFF_W-1:0] DIFF_ALIGN_MAX = 2;
 
-  localparam CAND_W = 1 + CLASS_W + `ILL_LAG_A_W + `ILL_LAG_L_W + 2 * MANT_W + EXP_Q_W + EXP_E_W + PAYLOAD_W;
+  wire x_legal = x_cand[CAND_LEGAL];
+  wire y_legal = y_cand[CAND_LEGAL];
+  wire [CLASS_W-1:0] x_class = x_cand[CAND_CLASS+:CLASS_W];
+  wire [CLASS_W-1:0] y_class = y_cand[CAND_CLASS+:CLASS_W];
+  wire [`ILL_LAG_A_W-1:0] x_lag_a = x_cand[CAND_LAG_A+:`ILL_LAG_A_W];
+  wire [`ILL_LAG_A_W-1:0] y_lag_a = y_cand[CAND_LAG_A+:`ILL_LAG_A_W];
+  wire [`ILL_LAG_L_W-1:0] x_lag_l = x_cand[CAND_LAG_L+:`ILL_LAG_L_W];
+  wire [`ILL_LAG_L_W-1:0] y_lag_l = y_cand[CAND_LAG_L+:`ILL_LAG_L_W];
+  wire [MANT_W-1:0] x_mant_q = x_cand[CAND_MANT_Q+:MANT_W];
+  wire [MANT_W-1:0] y_mant_q = y_cand[CAND_MANT_Q+:MANT_W];
+  wire [MANT_W-1:0] x_mant_e = x_cand[CAND_MANT_E+:MANT_W];
+  wire [MANT_W-1:0] y_mant_e = y_cand[CAND_MANT_E+:MANT_W];
+  wire [EXP_Q_W-1:0] x_exp_q = x_cand[CAND_EXP_Q+:EXP_Q_W];
+  wire [EXP_Q_W-1:0] y_exp_q = y_cand[CAND_EXP_Q+:EXP_Q_W];
+  wire [EXP_E_W-1:0] x_exp_e = x_cand[CAND_EXP_E+:EXP_E_W];
+  wire [EXP_E_W-1:0] y_exp_e = y_cand[CAND_EXP_E+:EXP_E_W];
+  wire [PAYLOAD_W-1:0] x_payload = x_cand[PAYLOAD_W-1:0];
+  wire [PAYLOAD_W-1:0] y_payload = y_cand[PAYLOAD_W-1:0];
 
-  wire [CAND_W-1:0] x_cand = {
-    x_legal, x_class, x_lag_a, x_lag_l, x_mant_q, x_exp_q, x_mant_e, x_exp_e, x_payload
-  };
-  wire [CAND_W-1:0] y_cand = {
-    y_legal, y_class, y_lag_a, y_lag_l, y_mant_q, y_exp_q, y_mant_e, y_exp_e, y_payload
-  };
+  // Partial product stage
+  reg p_valid_reg;
+  reg [TAG_W-1:0] p_tag_reg;
+  reg [CAND_W-1:0] p_x_reg;
+  reg [CAND_W-1:0] p_y_reg;
+  reg [PARTS*SHIFTED_W-1:0] p_parts_x_reg;
+  reg [PARTS*SHIFTED_W-1:0] p_parts_y_reg;
+  reg p_diff_negative_reg;
+  reg p_diff_far_reg;
+  reg p_decided_reg;
+  reg p_decided_y_wins_reg;
+  reg p_exact_reg;
+  reg p_negative_reg;
+  reg p_y_first_reg;
 
-  // Product stage
+  // Difference stage
   reg m_valid_reg;
   reg [TAG_W-1:0] m_tag_reg;
   reg [CAND_W-1:0] m_x_reg;
   reg [CAND_W-1:0] m_y_reg;
-  reg [PRODUCT_W-1:0] m_product_x_reg;
-  reg [PRODUCT_W-1:0] m_product_y_reg;
-  reg m_diff_negative_reg;
-  reg m_diff_far_reg;
-  reg [1:0] m_shift_reg;
+  reg [SUM_W-1:0] m_difference_reg;
   reg m_decided_reg;
   reg m_decided_y_wins_reg;
+  reg m_diff_far_reg;
+  reg m_diff_negative_reg;
+  reg m_exact_reg;
   reg m_negative_reg;
   reg m_y_first_reg;
 
@@ -98,7 +119,7 @@ module ill_ste_peak_cmp #(
   reg [CAND_W-1:0] s_x_reg;
   reg [CAND_W-1:0] s_y_reg;
   reg s_near_reg;
-  reg s_y_wins_reg;
+  reg [CAND_W-1:0] s_w_reg;
   reg s_negative_reg;
   reg s_y_first_reg;
 
@@ -113,6 +134,10 @@ module ill_ste_peak_cmp #(
   wire diff_negative = diff[DIFF_W-1];
   wire [DIFF_W-1:0] diff_magnitude = diff_negative ? (~diff + 1'b1) : diff;
 
+  // Align the larger product, the one with the larger exponent
+  wire [1:0] shift_x = diff_negative ? 2'd0 : diff_magnitude[1:0];
+  wire [1:0] shift_y = diff_negative ? diff_magnitude[1:0] : 2'd0;
+
   // Rank the classes
   function [1:0] class_rank;
     input [CLASS_W-1:0] score_class;
@@ -122,6 +147,70 @@ module ill_ste_peak_cmp #(
         CLASS_POSITIVE: class_rank = 2'd2;
         default: class_rank = 2'd1;
       endcase
+    end
+  endfunction
+
+  // Split a mantissa product into half by byte partial products, each
+  // shifted by the product's alignment
+  function [PARTS*SHIFTED_W-1:0] partial_products;
+    input [MANT_W-1:0] a;
+    input [MANT_W-1:0] b;
+    input [1:0] shift;
+    reg [PART_W-1:0] part;
+    integer i;
+    integer j;
+    begin
+      for (i = 0; i < 2; i = i + 1) begin
+        for (j = 0; j < BYTES; j = j + 1) begin
+          part = a[i*HALF_W+:HALF_W] * b[j*BYTE_W+:BYTE_W];
+          partial_products[(i*BYTES+j)*SHIFTED_W+:SHIFTED_W] = {2'b00, part} << shift;
+        end
+      end
+    end
+  endfunction
+
+  // Place both sides' partial products at their weights, the second side
+  // negated. Its inverted rows need one added per row, which the last row
+  // carries.
+  function [ROWS*SUM_W-1:0] difference_rows;
+    input [PARTS*SHIFTED_W-1:0] x_parts;
+    input [PARTS*SHIFTED_W-1:0] y_parts;
+    integer i;
+    integer j;
+    integer k;
+    begin
+      for (i = 0; i < 2; i = i + 1) begin
+        for (j = 0; j < BYTES; j = j + 1) begin
+          k = i * BYTES + j;
+          difference_rows[k*SUM_W+:SUM_W] =
+              {{(SUM_W - SHIFTED_W) {1'b0}}, x_parts[k*SHIFTED_W+:SHIFTED_W]} << (i * HALF_W + j * BYTE_W);
+          difference_rows[(PARTS+k)*SUM_W+:SUM_W] =
+              ~({{(SUM_W - SHIFTED_W) {1'b0}}, y_parts[k*SHIFTED_W+:SHIFTED_W]} << (i * HALF_W + j * BYTE_W));
+        end
+      end
+      difference_rows[2*PARTS*SUM_W+:SUM_W] = PARTS;
+    end
+  endfunction
+
+  // Reduce the rows to a sum and a carry row. Each step takes the three
+  // oldest rows and queues their sum and carry.
+  function [2*SUM_W-1:0] reduce;
+    input [ROWS*SUM_W-1:0] rows;
+    reg [(3*ROWS-4)*SUM_W-1:0] queue;
+    reg [SUM_W-1:0] a;
+    reg [SUM_W-1:0] b;
+    reg [SUM_W-1:0] c;
+    integer step;
+    begin
+      queue[ROWS*SUM_W-1:0] = rows;
+      for (step = 0; step < ROWS - 2; step = step + 1) begin
+        a = queue[(3*step)*SUM_W+:SUM_W];
+        b = queue[(3*step+1)*SUM_W+:SUM_W];
+        c = queue[(3*step+2)*SUM_W+:SUM_W];
+        queue[(ROWS+2*step)*SUM_W+:SUM_W] = a ^ b ^ c;
+        queue[(ROWS+2*step+1)*SUM_W+:SUM_W] = ((a & b) | (a & c) | (b & c)) << 1;
+      end
+      reduce = queue[(3*ROWS-6)*SUM_W+:2*SUM_W];
     end
   endfunction
 
@@ -145,84 +234,109 @@ module ill_ste_peak_cmp #(
     end
   end
 
-  // Multiply mantissas
+  // Form the partial products
   always @(posedge clk) begin
     if (advance) begin
-      m_tag_reg <= in_tag;
-      m_x_reg <= x_cand;
-      m_y_reg <= y_cand;
-      m_product_x_reg <= x_mant_q * y_mant_e;
-      m_product_y_reg <= y_mant_q * x_mant_e;
-      m_diff_negative_reg <= diff_negative;
-      m_diff_far_reg <= (diff_magnitude > DIFF_ALIGN_MAX);
-      m_shift_reg <= diff_magnitude[1:0];
-      m_decided_reg <= decided;
-      m_decided_y_wins_reg <= decided_y_wins;
-      m_negative_reg <= (x_class == CLASS_NEGATIVE);
-      m_y_first_reg <= y_first;
+      p_tag_reg <= in_tag;
+      p_x_reg <= x_cand;
+      p_y_reg <= y_cand;
+      p_parts_x_reg <= partial_products(x_mant_q, y_mant_e, shift_x);
+      p_parts_y_reg <= partial_products(y_mant_q, x_mant_e, shift_y);
+      p_diff_negative_reg <= diff_negative;
+      p_diff_far_reg <= (diff_magnitude > DIFF_ALIGN_MAX);
+      p_decided_reg <= decided;
+      p_decided_y_wins_reg <= decided_y_wins;
+      p_exact_reg <= !x_cand[CAND_INEXACT] && !y_cand[CAND_INEXACT];
+      p_negative_reg <= (x_class == CLASS_NEGATIVE);
+      p_y_first_reg <= y_first;
     end
   end
 
-  reg [ALIGN_W-1:0] aligned_x;
-  reg [ALIGN_W-1:0] aligned_y;
-  reg [ALIGN_W:0] difference;
+  // Subtract the aligned products in carry-save form, then add the two rows
+  // in halves with the upper half formed for both carries
+  wire [2*SUM_W-1:0] save_all = reduce(difference_rows(p_parts_x_reg, p_parts_y_reg));
+  wire [SUM_W-1:0] row_sum = save_all[0+:SUM_W];
+  wire [SUM_W-1:0] row_carry = save_all[SUM_W+:SUM_W];
+  wire [LOW_W:0] low_sum = {1'b0, row_sum[LOW_W-1:0]} + {1'b0, row_carry[LOW_W-1:0]};
+  wire [HIGH_W-1:0] high_sum = row_sum[SUM_W-1:LOW_W] + row_carry[SUM_W-1:LOW_W];
+  wire [HIGH_W-1:0] high_sum_carry = row_sum[SUM_W-1:LOW_W] + row_carry[SUM_W-1:LOW_W] + 1'b1;
+
+  always @(posedge clk) begin
+    if (advance) begin
+      m_tag_reg <= p_tag_reg;
+      m_x_reg <= p_x_reg;
+      m_y_reg <= p_y_reg;
+      m_difference_reg <= {low_sum[LOW_W] ? high_sum_carry : high_sum, low_sum[LOW_W-1:0]};
+      m_decided_reg <= p_decided_reg;
+      m_decided_y_wins_reg <= p_decided_y_wins_reg;
+      m_diff_far_reg <= p_diff_far_reg;
+      m_diff_negative_reg <= p_diff_negative_reg;
+      m_exact_reg <= p_exact_reg;
+      m_negative_reg <= p_negative_reg;
+      m_y_first_reg <= p_y_first_reg;
+    end
+  end
+
   reg magnitude_decided;
   reg magnitude_y_greater;
+  reg magnitude_equal;
   reg y_wins_next;
+  wire difference_negative = m_difference_reg[SUM_W-1];
 
-  // Align the products and test the margin
+  // Test the margin. Products of exact operands are exact, so their
+  // difference decides even when it is small.
   always @(*) begin
-    aligned_x = {{(ALIGN_W - PRODUCT_W) {1'b0}}, m_product_x_reg};
-    aligned_y = {{(ALIGN_W - PRODUCT_W) {1'b0}}, m_product_y_reg};
-    if (!m_diff_negative_reg) begin
-      aligned_x = aligned_x << m_shift_reg;
-    end else begin
-      aligned_y = aligned_y << m_shift_reg;
-    end
-    difference = {1'b0, aligned_x} - {1'b0, aligned_y};
+    magnitude_equal = 1'b0;
     if (m_diff_far_reg) begin
       magnitude_decided   = 1'b1;
       magnitude_y_greater = m_diff_negative_reg;
-    end else if (!difference[ALIGN_W]) begin
-      magnitude_decided   = |difference[ALIGN_W-1:NEAR_BIT];
+    end else if (m_exact_reg) begin
+      magnitude_decided   = 1'b1;
+      magnitude_y_greater = difference_negative;
+      magnitude_equal     = (m_difference_reg == {SUM_W{1'b0}});
+    end else if (!difference_negative) begin
+      magnitude_decided   = |m_difference_reg[SUM_W-2:NEAR_BIT];
       magnitude_y_greater = 1'b0;
     end else begin
-      magnitude_decided   = !(&difference[ALIGN_W-1:NEAR_BIT]);
+      magnitude_decided   = !(&m_difference_reg[SUM_W-2:NEAR_BIT]);
       magnitude_y_greater = 1'b1;
     end
     if (m_decided_reg) begin
       y_wins_next = m_decided_y_wins_reg;
+    end else if (magnitude_equal) begin
+      y_wins_next = m_y_first_reg;
     end else begin
       y_wins_next = m_negative_reg ? !magnitude_y_greater : magnitude_y_greater;
     end
   end
 
-  // Register the decision
+  // Take the exact result of a near tie
+  wire resolve_y_wins = resolve_equal ? s_y_first_reg : (s_negative_reg == resolve_x_greater);
+
+  // Register the decision and its winner
   always @(posedge clk) begin
     if (advance) begin
       s_tag_reg <= m_tag_reg;
       s_x_reg <= m_x_reg;
       s_y_reg <= m_y_reg;
-      s_y_wins_reg <= y_wins_next;
+      s_w_reg <= y_wins_next ? m_y_reg : m_x_reg;
       s_negative_reg <= m_negative_reg;
       s_y_first_reg <= m_y_first_reg;
     end else if (resolve) begin
-      if (resolve_equal) begin
-        s_y_wins_reg <= s_y_first_reg;
-      end else begin
-        s_y_wins_reg <= (s_negative_reg == resolve_x_greater);
-      end
+      s_w_reg <= resolve_y_wins ? s_y_reg : s_x_reg;
     end
   end
 
   // Valid and near-tie flags
   always @(posedge clk) begin
     if (!aresetn || flush) begin
+      p_valid_reg <= 1'b0;
       m_valid_reg <= 1'b0;
       s_valid_reg <= 1'b0;
       s_near_reg  <= 1'b0;
     end else if (advance) begin
-      m_valid_reg <= in_valid;
+      p_valid_reg <= in_valid;
+      m_valid_reg <= p_valid_reg;
       s_valid_reg <= m_valid_reg;
       s_near_reg  <= m_valid_reg && !m_decided_reg && !magnitude_decided;
     end else if (resolve) begin
@@ -230,13 +344,11 @@ module ill_ste_peak_cmp #(
     end
   end
 
-  wire [CAND_W-1:0] winner = s_y_wins_reg ? s_y_reg : s_x_reg;
-
   assign out_valid = s_valid_reg;
   assign out_tag = s_tag_reg;
   assign out_near = s_near_reg;
   assign out_x_payload = s_x_reg[PAYLOAD_W-1:0];
   assign out_y_payload = s_y_reg[PAYLOAD_W-1:0];
-  assign {w_legal, w_class, w_lag_a, w_lag_l, w_mant_q, w_exp_q, w_mant_e, w_exp_e, w_payload} = winner;
+  assign w_cand = s_w_reg;
 
 endmodule

@@ -2,283 +2,356 @@
 
 `include "ill_ste_defs.vh"
 
-module ill_ste_peak_exact (
+module ill_ste_peak_exact #(
+    parameter NODES = 6,
+    parameter NODE_W = 3
+) (
     input wire clk,
     input wire aresetn,
     input wire flush,
-    input wire s_valid,
-    output wire s_ready,
-    input wire [`ILL_ACC_W-1:0] s_x_corr,
-    input wire [`ILL_ACC_W-1:0] s_x_energy,
-    input wire [`ILL_ACC_W-1:0] s_y_corr,
-    input wire [`ILL_ACC_W-1:0] s_y_energy,
-    output wire m_valid,
-    output wire m_x_greater,
-    output wire m_equal
+    input wire [NODES-1:0] node_near,
+    input wire [NODES*2*`ILL_ACC_W-1:0] node_x_payload,
+    input wire [NODES*2*`ILL_ACC_W-1:0] node_y_payload,
+    output wire [NODES-1:0] node_resolve,
+    output wire resolve_x_greater,
+    output wire resolve_equal,
+    output wire accept
 );
 
-  // Both sides of |Cx|^2 Ey - |Cy|^2 Ex are formed in 16-bit limbs, one
-  // column of partial products per side and cycle, so that each column sum
-  // fits a narrow accumulator.
+  // Both sides of |Cx|^2 Ey - |Cy|^2 Ex are formed from 16 by 8-bit partial
+  // products, all of a pair at once, so a new pair can enter every cycle.
+  // Wide sums are reduced in carry-save form and added in short sections
+  // formed for both carries, because a full-width carry chain does not fit
+  // one cycle.
   localparam ACC_W = `ILL_ACC_W;
+  localparam PAYLOAD_W = 2 * ACC_W;
   localparam LIMB_W = 16;
+  localparam BYTE_W = 8;
+  localparam PART_W = LIMB_W + BYTE_W;
   localparam IN_LIMBS = ACC_W / LIMB_W;
-  localparam SQUARE_LIMBS = 2 * IN_LIMBS;
-  localparam SLOTS = IN_LIMBS;
-  localparam INDEX_W = 3;
-  localparam PRODUCT_W = 2 * LIMB_W;
-  localparam COLUMN_W = PRODUCT_W + 2;
-  localparam SUM_W = PRODUCT_W + 8;
-  localparam SQUARE_COLUMNS = 2 * IN_LIMBS - 1;
-  localparam CROSS_COLUMNS = SQUARE_LIMBS + IN_LIMBS - 1;
-  localparam [INDEX_W-1:0] SQUARE_LAST_LIMB = IN_LIMBS[INDEX_W-1:0] - 1'b1;
-  localparam [INDEX_W-1:0] CROSS_LAST_LIMB = SQUARE_LIMBS[INDEX_W-1:0] - 1'b1;
-  localparam [INDEX_W-1:0] SQUARE_LAST_COLUMN = SQUARE_COLUMNS[INDEX_W-1:0] - 1'b1;
-  localparam [INDEX_W-1:0] CROSS_LAST_COLUMN = CROSS_COLUMNS[INDEX_W-1:0] - 1'b1;
+  localparam IN_BYTES = ACC_W / BYTE_W;
+  localparam SQUARE_W = 2 * ACC_W;
+  localparam SQUARE_LIMBS = SQUARE_W / LIMB_W;
+  localparam SQUARE_PARTS = IN_LIMBS * IN_BYTES;
+  localparam CROSS_PARTS = SQUARE_LIMBS * IN_BYTES;
+  localparam DIFF_W = 150;
+  localparam SQUARE_SECTION = 32;
+  localparam DIFF_SECTION = 30;
+  localparam NODE_SLOTS = 1 << NODE_W;
 
-  // States
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
-  localparam [STATE_W-1:0] ST_MAGNITUDE = 3'd1;
-  localparam [STATE_W-1:0] ST_SQUARE = 3'd2;
-  localparam [STATE_W-1:0] ST_CROSS = 3'd3;
-  localparam [STATE_W-1:0] ST_DRAIN = 3'd4;
-  localparam [STATE_W-1:0] ST_DONE = 3'd5;
+  // Issue stage
+  reg [NODES-1:0] issued_reg;
+  reg in_valid_reg;
+  reg [NODE_W-1:0] in_node_reg;
+  reg [ACC_W-1:0] in_x_magnitude_reg;
+  reg [ACC_W-1:0] in_y_magnitude_reg;
+  reg [ACC_W-1:0] in_x_energy_reg;
+  reg [ACC_W-1:0] in_y_energy_reg;
 
-  reg [STATE_W-1:0] state_reg;
-  reg [INDEX_W-1:0] column_reg;
+  // Square stages
+  reg sp_valid_reg;
+  reg [NODE_W-1:0] sp_node_reg;
+  reg [SQUARE_PARTS*PART_W-1:0] sp_x_parts_reg;
+  reg [SQUARE_PARTS*PART_W-1:0] sp_y_parts_reg;
+  reg [ACC_W-1:0] sp_x_energy_reg;
+  reg [ACC_W-1:0] sp_y_energy_reg;
+  reg sq_valid_reg;
+  reg [NODE_W-1:0] sq_node_reg;
+  reg [SQUARE_W-1:0] sq_x_reg;
+  reg [SQUARE_W-1:0] sq_y_reg;
+  reg [ACC_W-1:0] sq_x_energy_reg;
+  reg [ACC_W-1:0] sq_y_energy_reg;
 
-  // Operands and square limbs
-  reg [ACC_W-1:0] x_corr_reg;
-  reg [ACC_W-1:0] y_corr_reg;
-  reg [ACC_W-1:0] x_energy_reg;
-  reg [ACC_W-1:0] y_energy_reg;
-  reg [ACC_W-1:0] x_magnitude_reg;
-  reg [ACC_W-1:0] y_magnitude_reg;
-  reg [SQUARE_LIMBS*LIMB_W-1:0] x_square_reg;
-  reg [SQUARE_LIMBS*LIMB_W-1:0] y_square_reg;
+  // Cross product stages
+  reg cp_valid_reg;
+  reg [NODE_W-1:0] cp_node_reg;
+  reg [CROSS_PARTS*PART_W-1:0] cp_x_parts_reg;
+  reg [CROSS_PARTS*PART_W-1:0] cp_y_parts_reg;
+  reg cs_valid_reg;
+  reg [NODE_W-1:0] cs_node_reg;
+  reg [DIFF_W-1:0] cs_sum_reg;
+  reg [DIFF_W-1:0] cs_carry_reg;
 
-  // Operand stage
-  reg operand_valid_reg;
-  reg operand_cross_reg;
-  reg operand_last_reg;
-  reg [INDEX_W-1:0] operand_column_reg;
-  reg [SLOTS*LIMB_W-1:0] operand_a_reg;
-  reg [SLOTS*LIMB_W-1:0] operand_b_reg;
-  reg [SLOTS*LIMB_W-1:0] operand_c_reg;
-  reg [SLOTS*LIMB_W-1:0] operand_d_reg;
+  // Result stage
+  reg out_valid_reg;
+  reg [NODE_W-1:0] out_node_reg;
+  reg out_x_greater_reg;
+  reg out_equal_reg;
 
-  // Product stage
-  reg product_valid_reg;
-  reg product_cross_reg;
-  reg product_last_reg;
-  reg [INDEX_W-1:0] product_column_reg;
-  reg [SLOTS*PRODUCT_W-1:0] product_x_reg;
-  reg [SLOTS*PRODUCT_W-1:0] product_y_reg;
-
-  // Column stage
-  reg column_valid_reg;
-  reg column_cross_reg;
-  reg column_last_reg;
-  reg [INDEX_W-1:0] column_index_reg;
-  reg [COLUMN_W-1:0] column_x_reg;
-  reg [COLUMN_W-1:0] column_y_reg;
-
-  // Accumulators
-  reg [SUM_W-1:0] carry_x_reg;
-  reg [SUM_W-1:0] carry_y_reg;
-  reg [SUM_W-1:0] carry_cross_reg;
-  reg nonzero_reg;
-
-  wire accept = s_valid && (state_reg == ST_IDLE);
-  wire issuing = (state_reg == ST_SQUARE) || (state_reg == ST_CROSS);
-  wire cross_phase = (state_reg == ST_CROSS);
-  wire column_last = cross_phase ? (column_reg == CROSS_LAST_COLUMN) : (column_reg == SQUARE_LAST_COLUMN);
-
-  // Select the limb pairs of this column, slot j taking limb i = column - j
-  reg [SLOTS*LIMB_W-1:0] operand_a;
-  reg [SLOTS*LIMB_W-1:0] operand_b;
-  reg [SLOTS*LIMB_W-1:0] operand_c;
-  reg [SLOTS*LIMB_W-1:0] operand_d;
-  reg [INDEX_W-1:0] limb_i;
-  reg limb_used;
-  integer slot;
-
-  // Pad the limb arrays to every index value
-  localparam INDEX_LIMBS = 1 << INDEX_W;
-  wire [INDEX_LIMBS*LIMB_W-1:0] x_square_limbs = {
-    {((INDEX_LIMBS - SQUARE_LIMBS) * LIMB_W) {1'b0}}, x_square_reg
-  };
-  wire [INDEX_LIMBS*LIMB_W-1:0] y_square_limbs = {
-    {((INDEX_LIMBS - SQUARE_LIMBS) * LIMB_W) {1'b0}}, y_square_reg
-  };
-  wire [INDEX_LIMBS*LIMB_W-1:0] x_magnitude_limbs = {
-    {((INDEX_LIMBS - IN_LIMBS) * LIMB_W) {1'b0}}, x_magnitude_reg
-  };
-  wire [INDEX_LIMBS*LIMB_W-1:0] y_magnitude_limbs = {
-    {((INDEX_LIMBS - IN_LIMBS) * LIMB_W) {1'b0}}, y_magnitude_reg
-  };
+  // Pick the lowest near node not yet issued
+  wire [NODES-1:0] waiting = node_near & ~issued_reg;
+  reg [NODE_W-1:0] pick;
+  integer node;
 
   always @(*) begin
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      limb_i = column_reg - slot[INDEX_W-1:0];
-      limb_used = (column_reg >= slot[INDEX_W-1:0]) && (limb_i <= (cross_phase ? CROSS_LAST_LIMB : SQUARE_LAST_LIMB));
-      operand_a[slot*LIMB_W+:LIMB_W] = {LIMB_W{1'b0}};
-      operand_b[slot*LIMB_W+:LIMB_W] = {LIMB_W{1'b0}};
-      operand_c[slot*LIMB_W+:LIMB_W] = {LIMB_W{1'b0}};
-      operand_d[slot*LIMB_W+:LIMB_W] = {LIMB_W{1'b0}};
-      if (limb_used && cross_phase) begin
-        operand_a[slot*LIMB_W+:LIMB_W] = x_square_limbs[limb_i*LIMB_W+:LIMB_W];
-        operand_b[slot*LIMB_W+:LIMB_W] = y_energy_reg[slot*LIMB_W+:LIMB_W];
-        operand_c[slot*LIMB_W+:LIMB_W] = y_square_limbs[limb_i*LIMB_W+:LIMB_W];
-        operand_d[slot*LIMB_W+:LIMB_W] = x_energy_reg[slot*LIMB_W+:LIMB_W];
-      end else if (limb_used) begin
-        operand_a[slot*LIMB_W+:LIMB_W] = x_magnitude_limbs[limb_i*LIMB_W+:LIMB_W];
-        operand_b[slot*LIMB_W+:LIMB_W] = x_magnitude_reg[slot*LIMB_W+:LIMB_W];
-        operand_c[slot*LIMB_W+:LIMB_W] = y_magnitude_limbs[limb_i*LIMB_W+:LIMB_W];
-        operand_d[slot*LIMB_W+:LIMB_W] = y_magnitude_reg[slot*LIMB_W+:LIMB_W];
+    pick = {NODE_W{1'b0}};
+    for (node = NODES - 1; node >= 0; node = node - 1) begin
+      if (waiting[node]) begin
+        pick = node[NODE_W-1:0];
       end
     end
   end
 
-  // Sequence one comparison
+  wire issue = |waiting;
+  wire [NODE_SLOTS*PAYLOAD_W-1:0] x_slots = {{((NODE_SLOTS - NODES) * PAYLOAD_W) {1'b0}}, node_x_payload};
+  wire [NODE_SLOTS*PAYLOAD_W-1:0] y_slots = {{((NODE_SLOTS - NODES) * PAYLOAD_W) {1'b0}}, node_y_payload};
+  wire [PAYLOAD_W-1:0] x_pick = x_slots[pick*PAYLOAD_W+:PAYLOAD_W];
+  wire [PAYLOAD_W-1:0] y_pick = y_slots[pick*PAYLOAD_W+:PAYLOAD_W];
+  wire [ACC_W-1:0] x_corr = x_pick[PAYLOAD_W-1:ACC_W];
+  wire [ACC_W-1:0] y_corr = y_pick[PAYLOAD_W-1:ACC_W];
+
+  // Form the partial products of a value times its own bytes
+  function [SQUARE_PARTS*PART_W-1:0] square_parts;
+    input [ACC_W-1:0] value;
+    integer i;
+    integer j;
+    begin
+      for (i = 0; i < IN_LIMBS; i = i + 1) begin
+        for (j = 0; j < IN_BYTES; j = j + 1) begin
+          square_parts[(i*IN_BYTES+j)*PART_W+:PART_W] = value[i*LIMB_W+:LIMB_W] * value[j*BYTE_W+:BYTE_W];
+        end
+      end
+    end
+  endfunction
+
+  // Form the partial products of a square times the bytes of an energy
+  function [CROSS_PARTS*PART_W-1:0] cross_parts;
+    input [SQUARE_W-1:0] square;
+    input [ACC_W-1:0] energy;
+    integer i;
+    integer j;
+    begin
+      for (i = 0; i < SQUARE_LIMBS; i = i + 1) begin
+        for (j = 0; j < IN_BYTES; j = j + 1) begin
+          cross_parts[(i*IN_BYTES+j)*PART_W+:PART_W] = square[i*LIMB_W+:LIMB_W] * energy[j*BYTE_W+:BYTE_W];
+        end
+      end
+    end
+  endfunction
+
+  // Place the partial products of a square in rows at their weights
+  function [SQUARE_PARTS*SQUARE_W-1:0] square_rows;
+    input [SQUARE_PARTS*PART_W-1:0] parts;
+    integer i;
+    integer j;
+    begin
+      for (i = 0; i < IN_LIMBS; i = i + 1) begin
+        for (j = 0; j < IN_BYTES; j = j + 1) begin
+          square_rows[(i*IN_BYTES+j)*SQUARE_W+:SQUARE_W] =
+              {{(SQUARE_W - PART_W) {1'b0}}, parts[(i*IN_BYTES+j)*PART_W+:PART_W]} << (i * LIMB_W + j * BYTE_W);
+        end
+      end
+    end
+  endfunction
+
+  // Place both cross products in rows, the second one negated. Its
+  // inverted rows need one added per row, which the last row carries.
+  function [(2*CROSS_PARTS+1)*DIFF_W-1:0] cross_rows;
+    input [CROSS_PARTS*PART_W-1:0] x_parts;
+    input [CROSS_PARTS*PART_W-1:0] y_parts;
+    integer i;
+    integer j;
+    integer k;
+    begin
+      for (i = 0; i < SQUARE_LIMBS; i = i + 1) begin
+        for (j = 0; j < IN_BYTES; j = j + 1) begin
+          k = i * IN_BYTES + j;
+          cross_rows[k*DIFF_W+:DIFF_W] =
+              {{(DIFF_W - PART_W) {1'b0}}, x_parts[k*PART_W+:PART_W]} << (i * LIMB_W + j * BYTE_W);
+          cross_rows[(CROSS_PARTS+k)*DIFF_W+:DIFF_W] =
+              ~({{(DIFF_W - PART_W) {1'b0}}, y_parts[k*PART_W+:PART_W]} << (i * LIMB_W + j * BYTE_W));
+        end
+      end
+      cross_rows[2*CROSS_PARTS*DIFF_W+:DIFF_W] = CROSS_PARTS;
+    end
+  endfunction
+
+  // Reduce the square rows to a sum and a carry row. Each step takes the
+  // three oldest rows and queues their sum and carry.
+  function [2*SQUARE_W-1:0] square_reduce;
+    input [SQUARE_PARTS*SQUARE_W-1:0] rows;
+    reg [(3*SQUARE_PARTS-4)*SQUARE_W-1:0] queue;
+    reg [SQUARE_W-1:0] a;
+    reg [SQUARE_W-1:0] b;
+    reg [SQUARE_W-1:0] c;
+    integer step;
+    begin
+      queue[SQUARE_PARTS*SQUARE_W-1:0] = rows;
+      for (step = 0; step < SQUARE_PARTS - 2; step = step + 1) begin
+        a = queue[(3*step)*SQUARE_W+:SQUARE_W];
+        b = queue[(3*step+1)*SQUARE_W+:SQUARE_W];
+        c = queue[(3*step+2)*SQUARE_W+:SQUARE_W];
+        queue[(SQUARE_PARTS+2*step)*SQUARE_W+:SQUARE_W] = a ^ b ^ c;
+        queue[(SQUARE_PARTS+2*step+1)*SQUARE_W+:SQUARE_W] = ((a & b) | (a & c) | (b & c)) << 1;
+      end
+      square_reduce = queue[(3*SQUARE_PARTS-6)*SQUARE_W+:2*SQUARE_W];
+    end
+  endfunction
+
+  // Reduce the cross rows the same way
+  localparam CROSS_ROWS = 2 * CROSS_PARTS + 1;
+
+  function [2*DIFF_W-1:0] cross_reduce;
+    input [CROSS_ROWS*DIFF_W-1:0] rows;
+    reg [(3*CROSS_ROWS-4)*DIFF_W-1:0] queue;
+    reg [DIFF_W-1:0] a;
+    reg [DIFF_W-1:0] b;
+    reg [DIFF_W-1:0] c;
+    integer step;
+    begin
+      queue[CROSS_ROWS*DIFF_W-1:0] = rows;
+      for (step = 0; step < CROSS_ROWS - 2; step = step + 1) begin
+        a = queue[(3*step)*DIFF_W+:DIFF_W];
+        b = queue[(3*step+1)*DIFF_W+:DIFF_W];
+        c = queue[(3*step+2)*DIFF_W+:DIFF_W];
+        queue[(CROSS_ROWS+2*step)*DIFF_W+:DIFF_W] = a ^ b ^ c;
+        queue[(CROSS_ROWS+2*step+1)*DIFF_W+:DIFF_W] = ((a & b) | (a & c) | (b & c)) << 1;
+      end
+      cross_reduce = queue[(3*CROSS_ROWS-6)*DIFF_W+:2*DIFF_W];
+    end
+  endfunction
+
+  // Add two square rows in sections, each formed for both carries
+  function [SQUARE_W-1:0] square_add;
+    input [SQUARE_W-1:0] a;
+    input [SQUARE_W-1:0] b;
+    reg [SQUARE_SECTION:0] plain;
+    reg [SQUARE_SECTION:0] raised;
+    reg carry;
+    integer section;
+    begin
+      carry = 1'b0;
+      for (section = 0; section < SQUARE_W / SQUARE_SECTION; section = section + 1) begin
+        plain = {1'b0, a[section*SQUARE_SECTION+:SQUARE_SECTION]} + {1'b0, b[section*SQUARE_SECTION+:SQUARE_SECTION]};
+        raised = {1'b0, a[section*SQUARE_SECTION+:SQUARE_SECTION]} + {1'b0, b[section*SQUARE_SECTION+:SQUARE_SECTION]} + 1'b1;
+        square_add[section*SQUARE_SECTION+:SQUARE_SECTION] = carry ? raised[SQUARE_SECTION-1:0] : plain[SQUARE_SECTION-1:0];
+        carry = carry ? raised[SQUARE_SECTION] : plain[SQUARE_SECTION];
+      end
+    end
+  endfunction
+
+  // Add the two difference rows the same way
+  function [DIFF_W-1:0] diff_add;
+    input [DIFF_W-1:0] a;
+    input [DIFF_W-1:0] b;
+    reg [DIFF_SECTION:0] plain;
+    reg [DIFF_SECTION:0] raised;
+    reg carry;
+    integer section;
+    begin
+      carry = 1'b0;
+      for (section = 0; section < DIFF_W / DIFF_SECTION; section = section + 1) begin
+        plain = {1'b0, a[section*DIFF_SECTION+:DIFF_SECTION]} + {1'b0, b[section*DIFF_SECTION+:DIFF_SECTION]};
+        raised = {1'b0, a[section*DIFF_SECTION+:DIFF_SECTION]} + {1'b0, b[section*DIFF_SECTION+:DIFF_SECTION]} + 1'b1;
+        diff_add[section*DIFF_SECTION+:DIFF_SECTION] = carry ? raised[DIFF_SECTION-1:0] : plain[DIFF_SECTION-1:0];
+        carry = carry ? raised[DIFF_SECTION] : plain[DIFF_SECTION];
+      end
+    end
+  endfunction
+
+  // Track the nodes in flight
   always @(posedge clk) begin
     if (!aresetn || flush) begin
-      state_reg  <= ST_IDLE;
-      column_reg <= {INDEX_W{1'b0}};
+      issued_reg <= {NODES{1'b0}};
     end else begin
-      case (state_reg)
-        ST_IDLE: begin
-          if (accept) begin
-            state_reg <= ST_MAGNITUDE;
-          end
-        end
-        ST_MAGNITUDE: begin
-          state_reg  <= ST_SQUARE;
-          column_reg <= {INDEX_W{1'b0}};
-        end
-        ST_SQUARE, ST_CROSS: begin
-          column_reg <= column_reg + 1'b1;
-          if (column_last) begin
-            column_reg <= {INDEX_W{1'b0}};
-            state_reg  <= cross_phase ? ST_DRAIN : ST_CROSS;
-          end
-        end
-        ST_DRAIN: begin
-          if (!operand_valid_reg && !product_valid_reg && !column_valid_reg) begin
-            state_reg <= ST_DONE;
-          end
-        end
-        default: begin
-          state_reg <= ST_IDLE;
-        end
-      endcase
+      issued_reg <= (issued_reg | (issue ? ({{(NODES - 1) {1'b0}}, 1'b1} << pick) : {NODES{1'b0}})) & ~node_resolve;
     end
   end
 
-  // Capture the operands
-  always @(posedge clk) begin
-    if (accept) begin
-      x_corr_reg   <= s_x_corr;
-      y_corr_reg   <= s_y_corr;
-      x_energy_reg <= s_x_energy;
-      y_energy_reg <= s_y_energy;
-    end
-    if (state_reg == ST_MAGNITUDE) begin
-      x_magnitude_reg <= x_corr_reg[ACC_W-1] ? (~x_corr_reg + 1'b1) : x_corr_reg;
-      y_magnitude_reg <= y_corr_reg[ACC_W-1] ? (~y_corr_reg + 1'b1) : y_corr_reg;
-    end
-  end
-
-  // Valid bits of the column pipeline
+  // Valid bits
   always @(posedge clk) begin
     if (!aresetn || flush) begin
-      operand_valid_reg <= 1'b0;
-      product_valid_reg <= 1'b0;
-      column_valid_reg  <= 1'b0;
+      in_valid_reg  <= 1'b0;
+      sp_valid_reg  <= 1'b0;
+      sq_valid_reg  <= 1'b0;
+      cp_valid_reg  <= 1'b0;
+      cs_valid_reg  <= 1'b0;
+      out_valid_reg <= 1'b0;
     end else begin
-      operand_valid_reg <= issuing;
-      product_valid_reg <= operand_valid_reg;
-      column_valid_reg  <= product_valid_reg;
+      in_valid_reg  <= issue;
+      sp_valid_reg  <= in_valid_reg;
+      sq_valid_reg  <= sp_valid_reg;
+      cp_valid_reg  <= sq_valid_reg;
+      cs_valid_reg  <= cp_valid_reg;
+      out_valid_reg <= cs_valid_reg;
     end
   end
 
-  // Register the selected limbs, so the multipliers start from flops
+  // Take the magnitudes
   always @(posedge clk) begin
-    if (issuing) begin
-      operand_cross_reg  <= cross_phase;
-      operand_last_reg   <= column_last;
-      operand_column_reg <= column_reg;
-      operand_a_reg      <= operand_a;
-      operand_b_reg      <= operand_b;
-      operand_c_reg      <= operand_c;
-      operand_d_reg      <= operand_d;
+    if (issue) begin
+      in_node_reg <= pick;
+      in_x_magnitude_reg <= x_corr[ACC_W-1] ? (~x_corr + 1'b1) : x_corr;
+      in_y_magnitude_reg <= y_corr[ACC_W-1] ? (~y_corr + 1'b1) : y_corr;
+      in_x_energy_reg <= x_pick[ACC_W-1:0];
+      in_y_energy_reg <= y_pick[ACC_W-1:0];
     end
   end
 
-  // Multiply a column of limb pairs per side
+  // Square the magnitudes
   always @(posedge clk) begin
-    if (operand_valid_reg) begin
-      product_cross_reg  <= operand_cross_reg;
-      product_last_reg   <= operand_last_reg;
-      product_column_reg <= operand_column_reg;
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        product_x_reg[slot*PRODUCT_W+:PRODUCT_W] <=
-            operand_a_reg[slot*LIMB_W+:LIMB_W] * operand_b_reg[slot*LIMB_W+:LIMB_W];
-        product_y_reg[slot*PRODUCT_W+:PRODUCT_W] <=
-            operand_c_reg[slot*LIMB_W+:LIMB_W] * operand_d_reg[slot*LIMB_W+:LIMB_W];
-      end
+    if (in_valid_reg) begin
+      sp_node_reg <= in_node_reg;
+      sp_x_parts_reg <= square_parts(in_x_magnitude_reg);
+      sp_y_parts_reg <= square_parts(in_y_magnitude_reg);
+      sp_x_energy_reg <= in_x_energy_reg;
+      sp_y_energy_reg <= in_y_energy_reg;
     end
   end
 
-  // Sum each column
+  wire [2*SQUARE_W-1:0] x_square_rows = square_reduce(square_rows(sp_x_parts_reg));
+  wire [2*SQUARE_W-1:0] y_square_rows = square_reduce(square_rows(sp_y_parts_reg));
+
   always @(posedge clk) begin
-    if (product_valid_reg) begin
-      column_cross_reg <= product_cross_reg;
-      column_last_reg <= product_last_reg;
-      column_index_reg <= product_column_reg;
-      column_x_reg <= {2'b00, product_x_reg[0+:PRODUCT_W]} + {2'b00, product_x_reg[PRODUCT_W+:PRODUCT_W]} +
-          {2'b00, product_x_reg[2*PRODUCT_W+:PRODUCT_W]};
-      column_y_reg <= {2'b00, product_y_reg[0+:PRODUCT_W]} + {2'b00, product_y_reg[PRODUCT_W+:PRODUCT_W]} +
-          {2'b00, product_y_reg[2*PRODUCT_W+:PRODUCT_W]};
+    if (sp_valid_reg) begin
+      sq_node_reg <= sp_node_reg;
+      sq_x_reg <= square_add(x_square_rows[0+:SQUARE_W], x_square_rows[SQUARE_W+:SQUARE_W]);
+      sq_y_reg <= square_add(y_square_rows[0+:SQUARE_W], y_square_rows[SQUARE_W+:SQUARE_W]);
+      sq_x_energy_reg <= sp_x_energy_reg;
+      sq_y_energy_reg <= sp_y_energy_reg;
     end
   end
 
-  wire [SUM_W-1:0] total_x = carry_x_reg + {{(SUM_W - COLUMN_W) {1'b0}}, column_x_reg};
-  wire [SUM_W-1:0] total_y = carry_y_reg + {{(SUM_W - COLUMN_W) {1'b0}}, column_y_reg};
-  wire [SUM_W-1:0] total_cross = carry_cross_reg + {{(SUM_W - COLUMN_W) {1'b0}}, column_x_reg} -
-      {{(SUM_W - COLUMN_W) {1'b0}}, column_y_reg};
-  wire [SUM_W-1:0] carry_cross = {{LIMB_W{total_cross[SUM_W-1]}}, total_cross[SUM_W-1:LIMB_W]};
-  wire limb_nonzero = (total_cross[LIMB_W-1:0] != {LIMB_W{1'b0}});
-
-  // Accumulate columns and emit limbs
+  // Multiply each square by the other side's energy
   always @(posedge clk) begin
-    if (state_reg == ST_MAGNITUDE) begin
-      carry_x_reg <= {SUM_W{1'b0}};
-      carry_y_reg <= {SUM_W{1'b0}};
-      carry_cross_reg <= {SUM_W{1'b0}};
-      nonzero_reg <= 1'b0;
-    end else if (column_valid_reg && !column_cross_reg) begin
-      carry_x_reg <= {{LIMB_W{1'b0}}, total_x[SUM_W-1:LIMB_W]};
-      carry_y_reg <= {{LIMB_W{1'b0}}, total_y[SUM_W-1:LIMB_W]};
-      x_square_reg[column_index_reg*LIMB_W+:LIMB_W] <= total_x[LIMB_W-1:0];
-      y_square_reg[column_index_reg*LIMB_W+:LIMB_W] <= total_y[LIMB_W-1:0];
-      if (column_last_reg) begin
-        x_square_reg[(SQUARE_LIMBS-1)*LIMB_W+:LIMB_W] <= total_x[2*LIMB_W-1:LIMB_W];
-        y_square_reg[(SQUARE_LIMBS-1)*LIMB_W+:LIMB_W] <= total_y[2*LIMB_W-1:LIMB_W];
-      end
-    end else if (column_valid_reg) begin
-      carry_cross_reg <= carry_cross;
-      nonzero_reg <= nonzero_reg || limb_nonzero;
+    if (sq_valid_reg) begin
+      cp_node_reg <= sq_node_reg;
+      cp_x_parts_reg <= cross_parts(sq_x_reg, sq_y_energy_reg);
+      cp_y_parts_reg <= cross_parts(sq_y_reg, sq_x_energy_reg);
     end
   end
 
-  // Read the sign of what is left above the last column
-  wire high_zero = (carry_cross_reg == {SUM_W{1'b0}});
+  // Reduce the difference of the cross products to two rows
+  wire [2*DIFF_W-1:0] diff_rows = cross_reduce(cross_rows(cp_x_parts_reg, cp_y_parts_reg));
 
-  assign s_ready = (state_reg == ST_IDLE);
-  assign m_valid = (state_reg == ST_DONE);
-  assign m_x_greater = !carry_cross_reg[SUM_W-1] && (!high_zero || nonzero_reg);
-  assign m_equal = high_zero && !nonzero_reg;
+  always @(posedge clk) begin
+    if (cp_valid_reg) begin
+      cs_node_reg <= cp_node_reg;
+      cs_sum_reg <= diff_rows[0+:DIFF_W];
+      cs_carry_reg <= diff_rows[DIFF_W+:DIFF_W];
+    end
+  end
+
+  // Read the sign of the difference
+  wire [DIFF_W-1:0] difference = diff_add(cs_sum_reg, cs_carry_reg);
+
+  always @(posedge clk) begin
+    if (cs_valid_reg) begin
+      out_node_reg <= cs_node_reg;
+      out_x_greater_reg <= !difference[DIFF_W-1] && (difference != {DIFF_W{1'b0}});
+      out_equal_reg <= (difference == {DIFF_W{1'b0}});
+    end
+  end
+
+  genvar resolve_node;
+  generate
+    for (resolve_node = 0; resolve_node < NODES; resolve_node = resolve_node + 1) begin : g_resolve
+      assign node_resolve[resolve_node] = out_valid_reg && (out_node_reg == resolve_node);
+    end
+  endgenerate
+
+  assign resolve_x_greater = out_valid_reg && out_x_greater_reg;
+  assign resolve_equal = out_valid_reg && out_equal_reg;
+  assign accept = issue;
 
 endmodule

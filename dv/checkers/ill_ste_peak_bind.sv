@@ -14,7 +14,10 @@ bind ill_ste_peak ill_ste_peak_checker u_peak_checker (
     .m_peak_ready(m_peak_ready),
     .m_peak_data(m_peak_data),
     .freeze(freeze),
+    .advance(advance),
+    .best_valid(group_valid),
     .overflow(overflow),
     .ring_read_valid(ring_read_valid),
-    .ring_read_tag_match(ring_read_tag_match)
+    .ring_read_tag_match(ring_read_tag_match),
+    .exact_accept(exact_start)
 );

@@ -14,13 +14,17 @@ module ill_ste_peak_checker (
     input logic m_peak_ready,
     input logic [`ILL_PK_W-1:0] m_peak_data,
     input logic freeze,
+    input logic advance,
+    input logic best_valid,
     input logic overflow,
     input logic ring_read_valid,
-    input logic ring_read_tag_match
+    input logic ring_read_tag_match,
+    input logic exact_accept
 );
 
   localparam int KERNELS = 16;
-  localparam int FREEZE_LIMIT = 256;
+  localparam int HOLD_LIMIT = 16;
+  localparam int BEST_LOOP = 4;
   localparam int SLOT_W = $clog2(KERNELS);
 
   logic group_accept;
@@ -30,6 +34,7 @@ module ill_ste_peak_checker (
   logic [SLOT_W-1:0] read_reg;
   int count_reg;
   int freeze_cycles_reg;
+  int best_gap_reg;
   logic [`ILL_KS_W-1:0] head;
   logic signed [`ILL_LAG_A_W-1:0] lag_a;
   logic signed [`ILL_LAG_L_W-1:0] lag_l;
@@ -38,6 +43,9 @@ module ill_ste_peak_checker (
   logic fit_lat;
   logic zero;
   logic on_edge;
+
+  // Comparisons taken by the exact path since time zero, read by tests
+  longint unsigned exact_pairs = 0;
 
   assign group_accept = s_group_valid && s_group_ready;
   assign peak_pop = m_peak_valid && m_peak_ready;
@@ -67,12 +75,32 @@ module ill_ste_peak_checker (
     end
   end
 
+  // Count exact comparisons, never cleared
+  always_ff @(posedge clk) begin
+    if (exact_accept) begin
+      exact_pairs <= exact_pairs + 1;
+    end
+  end
+
   // Count frozen cycles
   always_ff @(posedge clk) begin
     if (!aresetn || flush || !freeze) begin
       freeze_cycles_reg <= 0;
     end else begin
       freeze_cycles_reg <= freeze_cycles_reg + 1;
+    end
+  end
+
+  // Count search cycles since a group last met the running best
+  always_ff @(posedge clk) begin
+    if (!aresetn || flush) begin
+      best_gap_reg <= BEST_LOOP;
+    end else if (advance) begin
+      if (best_valid) begin
+        best_gap_reg <= 1;
+      end else if (best_gap_reg < BEST_LOOP) begin
+        best_gap_reg <= best_gap_reg + 1;
+      end
     end
   end
 
@@ -107,9 +135,14 @@ module ill_ste_peak_checker (
   assert property (ring_read_valid |=> ring_read_tag_match)
   else $error("%m: neighbour read from a slot holding another row");
 
-  freeze_bounded :
-  assert property (freeze_cycles_reg < FREEZE_LIMIT)
-  else $error("%m: exact comparison took %0d cycles", $sampled(freeze_cycles_reg));
+  // Near ties and the running best
+  hold_bounded :
+  assert property (freeze_cycles_reg < HOLD_LIMIT)
+  else $error("%m: a near-tie hold lasted %0d cycles", $sampled(freeze_cycles_reg));
+
+  best_loop_spacing :
+  assert property (advance && best_valid |-> best_gap_reg >= BEST_LOOP)
+  else $error("%m: a group met the running best %0d cycles after the last one", $sampled(best_gap_reg));
 
   // Results
   result_in_order :

@@ -34,6 +34,8 @@ enum scenario {
     SCENARIO_TINY,
     SCENARIO_PLANTED,
     SCENARIO_GRADED,
+    SCENARIO_ALL_NEAR,
+    SCENARIO_C_ZERO,
     SCENARIO_COUNT
 };
 
@@ -59,6 +61,9 @@ static long long energy[AXIAL_LAGS][LATERAL_LAGS];
 static long long kernel_energy;
 static int expected[FIELD_COUNT];
 static int graded_negative;
+static int placed_other;
+static int placed_a;
+static int placed_l;
 
 static uint64_t next_random(void)
 {
@@ -387,6 +392,32 @@ static void plant_graded(int ax, int lx, int ay, int ly)
     *energy_at(ay, ly) = ey;
 }
 
+// Place the second lag of the next near-tie or graded kernel
+void peak_ref_place_other(int a, int l)
+{
+    placed_other = 1;
+    placed_a = a;
+    placed_l = l;
+}
+
+// Every lag scores within a few parts in 2^40 of the others
+static void fill_all_near(void)
+{
+    double ratio = 0.5 + (double)random_below(400) / 1000.0;
+    int negative = random_below(2) == 0;
+
+    kernel_energy = (1ll << 41) + random_bits(40);
+    for (int a = a_lo; a <= a_hi; a++) {
+        for (int l = l_lo; l <= l_hi; l++) {
+            long long e = (1ll << 40) + random_bits(40);
+            long long c = llround(sqrt(ratio * (double)kernel_energy * (double)e));
+
+            *energy_at(a, l) = e;
+            *corr_at(a, l) = negative ? -c : c;
+        }
+    }
+}
+
 static void random_lag(int *a, int *l)
 {
     *a = a_lo + (int)random_below((uint64_t)(a_hi - a_lo + 1));
@@ -485,6 +516,11 @@ void peak_ref_kernel(int scenario, int lo_a, int hi_a, int lo_l, int hi_l, int p
             while (other_a == peak_a && other_l == peak_l)
                 random_lag(&other_a, &other_l);
         }
+        if (placed_other && placed_a >= a_lo && placed_a <= a_hi && placed_l >= l_lo &&
+            placed_l <= l_hi && (placed_a != peak_a || placed_l != peak_l)) {
+            other_a = placed_a;
+            other_l = placed_l;
+        }
         if (scenario == SCENARIO_GRADED)
             plant_graded(peak_a, peak_l, other_a, other_l);
         else
@@ -503,6 +539,16 @@ void peak_ref_kernel(int scenario, int lo_a, int hi_a, int lo_l, int hi_l, int p
         }
         break;
     }
+
+    case SCENARIO_ALL_NEAR:
+        fill_all_near();
+        break;
+
+    case SCENARIO_C_ZERO:
+        for (a = a_lo; a <= a_hi; a++)
+            for (l = l_lo; l <= l_hi; l++)
+                *energy_at(a, l) = random_magnitude(ENERGY_BITS);
+        break;
 
     case SCENARIO_SATURATE:
         kernel_energy = random_bits(ENERGY_BITS) + 1;
@@ -553,6 +599,7 @@ void peak_ref_kernel(int scenario, int lo_a, int hi_a, int lo_l, int hi_l, int p
         plant_bound(peak_a, peak_l);
         break;
     }
+    placed_other = 0;
 }
 
 long long peak_ref_corr(int a, int l)

@@ -3,6 +3,8 @@
 rtl/ill_ste_peak.v
 rtl/ill_ste_peak_cmp.v
 rtl/ill_ste_peak_exact.v
+rtl/ill_ste_peak_tree.v
+rtl/ill_ste_peak_best.v
 rtl/ill_ste_peak_nbr.v
 rtl/ill_ste_peak_ncc.v
 rtl/ill_ste_peak_prep.v

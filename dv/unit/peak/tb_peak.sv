@@ -4,7 +4,11 @@
 
 module tb_peak;
 
+`ifdef TB_PEAK_LANES
+  localparam int LANES = `TB_PEAK_LANES;
+`else
   localparam int LANES = `ILL_ARRAY_LANES;
+`endif
   localparam int ACC_W = `ILL_ACC_W;
   localparam int NCC_W = `ILL_NCC_W;
   localparam int PK_W = `ILL_PK_W;
@@ -16,6 +20,12 @@ module tb_peak;
   localparam int REPORT_LIMIT = 40;
   localparam int QUIET_CYCLES = 40;
   localparam int LONG_STALL_CYCLES = 4000;
+
+  // Rates of the specification in cycles per lag: every comparison a near
+  // tie on full groups and on one-lag groups, and no near tie at all
+  localparam real NEAR_FULL_LIMIT = 2.8;
+  localparam real NEAR_ONE_LIMIT = 17.0;
+  localparam real FULL_RATE_LIMIT = (LANES == 16) ? 0.27 : 4.0 / LANES + 0.02;
 
   // Data scenarios of the reference
   localparam int SCENARIO_RANDOM = 0;
@@ -31,7 +41,9 @@ module tb_peak;
   localparam int SCENARIO_TINY = 10;
   localparam int SCENARIO_PLANTED = 11;
   localparam int SCENARIO_GRADED = 12;
-  localparam int SCENARIO_COUNT = 13;
+  localparam int SCENARIO_ALL_NEAR = 13;
+  localparam int SCENARIO_C_ZERO = 14;
+  localparam int SCENARIO_COUNT = 15;
 
   // Result fields of the reference
   localparam int FIELD_LAG_A = 0;
@@ -65,6 +77,10 @@ module tb_peak;
     input int l
   );
   import "DPI-C" function longint peak_ref_kernel_energy();
+  import "DPI-C" function void peak_ref_place_other(
+    input int a,
+    input int l
+  );
   import "DPI-C" function void peak_ref_expect(input int empty);
   import "DPI-C" function int peak_ref_field(input int which);
 
@@ -149,6 +165,7 @@ module tb_peak;
   int phase_stalls = 0;
   int phase_groups = 0;
   int phase_start = 0;
+  longint unsigned phase_exact = 0;
   int next_index = 0;
   int ready_percent = 100;
   int stall_left = 0;
@@ -179,6 +196,11 @@ module tb_peak;
       $error("[%0s] further failures counted but not printed", phase_name);
     end
     reported++;
+  endfunction
+
+  // Comparisons taken by the exact path so far
+  function automatic longint unsigned exact_count();
+    return u_dut.u_peak_checker.exact_pairs;
   endfunction
 
   function automatic logic [ACC_W-1:0] random_value();
@@ -388,8 +410,10 @@ module tb_peak;
     return make_kernel(scenario, a_lo, a_hi, l_lo, l_hi, 1000, 1000, 1'b0);
   endfunction
 
+  // Leave out the all-near scenario, which the rate phases run on their own
   function automatic int random_scenario();
-    return $urandom_range(0, SCENARIO_COUNT - 1);
+    int scenario = $urandom_range(0, SCENARIO_COUNT - 2);
+    return (scenario == SCENARIO_ALL_NEAR) ? SCENARIO_C_ZERO : scenario;
   endfunction
 
   function automatic string field_text(logic [PK_W-1:0] d);
@@ -516,6 +540,7 @@ module tb_peak;
     phase_stalls = seen_internal_stall;
     phase_groups = group_count;
     phase_start = cycle;
+    phase_exact = exact_count();
     $display("[%0s] start at cycle %0d", name, cycle);
   endfunction
 
@@ -526,8 +551,35 @@ module tb_peak;
     $display("[%0s] done at cycle %0d: %0d kernels, %0d groups in %0d cycles, %0d input stalls",
              phase_name, cycle, kernel_count - phase_kernels, group_count - phase_groups,
              cycle - phase_start, seen_internal_stall - phase_stalls);
-    $display("[%0s] %0d results, %0d passed, %0d failed", phase_name, peaks_received - phase_peaks,
-             passed, failed);
+    $display("[%0s] %0d results, %0d passed, %0d failed, %0d exact comparisons", phase_name,
+             peaks_received - phase_peaks, passed, failed, exact_count() - phase_exact);
+  endtask
+
+  // Run full-width kernels of one scenario back to back and report the rate
+  task automatic measure_rate(string name, int scenario, int kernels, int a_lo, int a_hi,
+                              int l_lo, int l_hi, bit expect_exact, real limit);
+    int start;
+    longint unsigned exact_start;
+    int lags;
+    start_phase(name, 100, 0);
+    start = cycle;
+    exact_start = exact_count();
+    lags = kernels * (a_hi - a_lo + 1) * (l_hi - l_lo + 1);
+    repeat (kernels) begin
+      run_kernel(make_kernel(scenario, a_lo, a_hi, l_lo, l_hi, 1000, 1000, 1'b0));
+      throttle(300);
+    end
+    drain();
+    $display("[%0s] scenario %0d: %0d lags in %0d cycles, %0.3f cycles per lag, %0d exact comparisons",
+             name, scenario, lags, cycle - start - QUIET_CYCLES,
+             real'(cycle - start - QUIET_CYCLES) / real'(lags), exact_count() - exact_start);
+    if (real'(cycle - start - QUIET_CYCLES) > limit * real'(lags)) begin
+      fail($sformatf("scenario %0d took more than %0.1f cycles per lag", scenario, limit));
+    end
+    if (!expect_exact && exact_count() != exact_start) begin
+      fail($sformatf("scenario %0d took %0d exact comparisons, none expected", scenario,
+                     exact_count() - exact_start));
+    end
   endtask
 
   // Keep the group queue short so backpressure reaches the driver
@@ -586,6 +638,64 @@ module tb_peak;
       throttle(200);
     end
     drain();
+
+    // Near-tie pairs in one lane pair, in one group, across a group boundary and across rows
+    start_phase("near_ties", 100, 0);
+    for (int i = 0; i < 320; i++) begin
+      automatic int a_lo = -MAX_SA + int'($urandom_range(0, 3));
+      automatic int a_hi = MAX_SA;
+      automatic int l_lo = -int'($urandom_range(0, MAX_SL));
+      automatic int l_hi = int'($urandom_range(0, MAX_SL));
+      automatic int group = int'($urandom_range(0, 5));
+      automatic int peak_a = a_lo + LANES * group + 2 * int'($urandom_range(0, LANES / 2 - 1));
+      automatic int peak_l = l_lo + int'($urandom_range(0, l_hi - l_lo));
+      automatic int other_a = peak_a;
+      automatic int other_l = peak_l;
+      case (i % 5)
+        0: other_a = peak_a + 1;
+        1: other_a = peak_a + 4 * int'($urandom_range(1, LANES / 4 - 1)) - (peak_a - a_lo) % 4;
+        2: begin
+          peak_a  = a_lo + LANES * group + LANES - 1;
+          other_a = peak_a + 1;
+        end
+        3: other_l = (peak_l < l_hi) ? peak_l + 1 : peak_l - 1;
+        default: begin
+          other_a = a_lo + LANES * int'($urandom_range(0, 7));
+          other_l = l_lo + int'($urandom_range(0, l_hi - l_lo));
+        end
+      endcase
+      if (i % 2 == 1) begin
+        peak_ref_place_other(peak_a, peak_l);
+        run_kernel(make_kernel(SCENARIO_NEAR_TIES, a_lo, a_hi, l_lo, l_hi, other_a, other_l, 1'b0));
+      end else begin
+        peak_ref_place_other(other_a, other_l);
+        run_kernel(make_kernel(SCENARIO_NEAR_TIES, a_lo, a_hi, l_lo, l_hi, peak_a, peak_l, 1'b0));
+      end
+      throttle(200);
+    end
+    drain();
+
+    // Every comparison a near tie, then kernels whose comparisons never need the exact path
+    measure_rate("all_near", SCENARIO_ALL_NEAR, 4, -MAX_SA, MAX_SA - 1, -MAX_SL, MAX_SL, 1'b1,
+                 (LANES == 16) ? NEAR_FULL_LIMIT : NEAR_ONE_LIMIT);
+    measure_rate("all_near_group", SCENARIO_ALL_NEAR, 20, -8, 7, -MAX_SL, MAX_SL, 1'b1,
+                 NEAR_ONE_LIMIT);
+    measure_rate("all_near_four", SCENARIO_ALL_NEAR, 60, -2, 1, -MAX_SL, MAX_SL, 1'b1,
+                 NEAR_ONE_LIMIT);
+    measure_rate("all_near_two", SCENARIO_ALL_NEAR, 60, 3, 4, -MAX_SL, MAX_SL, 1'b1,
+                 NEAR_ONE_LIMIT);
+    measure_rate("all_near_one", SCENARIO_ALL_NEAR, 60, 5, 5, -MAX_SL, MAX_SL, 1'b1,
+                 NEAR_ONE_LIMIT);
+    measure_rate("short_four", SCENARIO_TINY, 60, -2, 1, -MAX_SL, MAX_SL, 1'b0, NEAR_ONE_LIMIT);
+    measure_rate("short_one", SCENARIO_TINY, 60, 5, 5, -MAX_SL, MAX_SL, 1'b0, NEAR_ONE_LIMIT);
+    measure_rate("zero_kernel", SCENARIO_EK_ZERO, 4, -MAX_SA, MAX_SA - 1, -MAX_SL, MAX_SL, 1'b0,
+                 FULL_RATE_LIMIT);
+    measure_rate("zero_corr", SCENARIO_C_ZERO, 4, -MAX_SA, MAX_SA - 1, -MAX_SL, MAX_SL, 1'b0,
+                 FULL_RATE_LIMIT);
+    measure_rate("zero_lags", SCENARIO_ALL_ZERO, 4, -MAX_SA, MAX_SA - 1, -MAX_SL, MAX_SL, 1'b0,
+                 FULL_RATE_LIMIT);
+    measure_rate("exact_operands", SCENARIO_TINY, 4, -MAX_SA, MAX_SA - 1, -MAX_SL, MAX_SL, 1'b0,
+                 FULL_RATE_LIMIT);
 
     // Peaks in the first, a middle and the last row, and in the first group
     start_phase("peak_rows", 100, 0);
