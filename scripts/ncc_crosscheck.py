@@ -10,6 +10,7 @@ import tempfile
 import numpy as np
 from scipy.signal import correlate
 
+MEAN_WINDOWS = [16, 32, 64, 128, 256]
 HALF_BAND = np.array([3, 0, -25, 0, 150, 256, 150, 0, -25, 0, 3], dtype=np.int64)
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SOURCES = ["model_check.c", "ill_ste_model.c", "ill_ste_speckle.c", "ill_ste_mem.c"]
@@ -57,40 +58,60 @@ def normalized_correlation(reference, search):
     return ncc
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Cross-check the model's double NCC against scipy")
-    parser.add_argument("--model-check", help="model_check binary, built here when absent")
-    parser.add_argument("--seed", type=int, default=5)
-    parser.add_argument("--tolerance", type=float, default=1e-9)
-    args = parser.parse_args()
+def bmode_samples(envelope, window):
+    # Local mean removal, the window held at the line's end samples past the ends
+    shift = window.bit_length() - 1
+    half = window // 2
+    envelope = envelope.astype(np.int64)
+    padded = np.concatenate([np.full(half, envelope[0]), envelope, np.full(half, envelope[-1])])
+    sums = np.convolve(padded, np.ones(window, np.int64), mode="valid")[: len(envelope)]
+    return (128 * (window * envelope - sums) + half) >> shift
 
-    with tempfile.TemporaryDirectory() as directory:
-        binary = args.model_check or build_model_check(directory)
-        subprocess.run([binary, "crosscheck", directory, str(args.seed)], check=True)
 
-        with open(os.path.join(directory, "kernels.txt")) as f:
-            header = f.readline().split()
-            rows = [line.split() for line in f if line.strip()]
-        lines = int(header[1])
-        lengths = [int(header[3]), int(header[7])]
-        dlogs = [int(header[5]), int(header[9])]
-        frames = {}
-        for level in (0, 1):
-            for name in ("a", "b"):
-                path = os.path.join(directory, "level%d_%s.bin" % (level, name))
-                data = np.fromfile(path, dtype="<i2").astype(np.int64)
-                frames[level, name] = data.reshape(lines, lengths[level])
+def check_build(directory, build, tolerance):
+    """Cross-check one build's dump. Returns True when it passes."""
+    with open(os.path.join(directory, "%s_kernels.txt" % build)) as f:
+        header = f.readline().split()
+        rows = [line.split() for line in f if line.strip()]
+    lines = int(header[1])
+    lengths = [int(header[3]), int(header[7])]
+    dlogs = [int(header[5]), int(header[9])]
+    window = int(header[11])
+    frames = {}
+    for level in (0, 1):
+        for name in ("a", "b"):
+            path = os.path.join(directory, "%s_level%d_%s.bin" % (build, level, name))
+            data = np.fromfile(path, dtype="<i2").astype(np.int64)
+            frames[level, name] = data.reshape(lines, lengths[level])
 
     # Rebuild level 0 from level 1, which holds the input samples
     if dlogs[1] != 0:
-        print("crosscheck job must end at full rate")
-        return 1
+        print("%s: crosscheck job must end at full rate" % build)
+        return False
     decimation_errors = 0
     for name in ("a", "b"):
         for x in range(lines):
             expected = level_line(frames[1, name][x], dlogs[0])
             decimation_errors += int(np.count_nonzero(expected != frames[0, name][x]))
-    print("decimation: %d level samples differ from %d half-band stages" % (decimation_errors, dlogs[0]))
+    print("%s decimation: %d level samples differ from %d half-band stages" % (build, decimation_errors, dlogs[0]))
+
+    # Rebuild the bmode input samples from the envelope bytes, for the job's window and every other
+    input_errors = 0
+    if window:
+        envelope = {}
+        for name in ("a", "b"):
+            path = os.path.join(directory, "%s_envelope_%s.bin" % (build, name))
+            envelope[name] = np.fromfile(path, dtype=np.uint8).reshape(lines, lengths[1])
+        checks = [(window, name, frames[1, name]) for name in ("a", "b")]
+        for other in MEAN_WINDOWS:
+            path = os.path.join(directory, "%s_input%d_a.bin" % (build, other))
+            checks.append((other, "a", np.fromfile(path, dtype="<i2").astype(np.int64).reshape(lines, lengths[1])))
+        for size, name, samples in checks:
+            errors = sum(int(np.count_nonzero(bmode_samples(envelope[name][x], size) != samples[x]))
+                         for x in range(lines))
+            print("%s input samples, frame %s, mean window %d: %d differ from the local mean removal"
+                  % (build, name, size, errors))
+            input_errors += errors
 
     # NCC over every legal lag of each dumped kernel
     worst_map = 0.0
@@ -111,14 +132,30 @@ def main():
         worst_map = max(worst_map, difference)
         worst_peak = max(worst_peak, peak_difference)
         print(
-            "level %d kernel %4d: %3d lags, peak NCC %.6f, max difference %.2e"
-            % (level, k, ncc.size, peak, difference)
+            "%s level %d kernel %4d: %3d lags, peak NCC %.6f, max difference %.2e"
+            % (build, level, k, ncc.size, peak, difference)
         )
 
-    passed = decimation_errors == 0 and len(rows) > 0 and max(worst_map, worst_peak) <= args.tolerance
-    print("kernels %d, max NCC difference %.2e, peak difference %.2e, tolerance %.0e: %s"
-          % (len(rows), worst_map, worst_peak, args.tolerance, "PASS" if passed else "FAIL"))
-    return 0 if passed else 1
+    passed = (decimation_errors == 0 and input_errors == 0 and len(rows) > 0 and
+              max(worst_map, worst_peak) <= tolerance)
+    print("%s: kernels %d, max NCC difference %.2e, peak difference %.2e, tolerance %.0e: %s"
+          % (build, len(rows), worst_map, worst_peak, tolerance, "PASS" if passed else "FAIL"))
+    return passed
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Cross-check the model's double NCC against scipy")
+    parser.add_argument("--model-check", help="model_check binary, built here when absent")
+    parser.add_argument("--seed", type=int, default=5)
+    parser.add_argument("--tolerance", type=float, default=1e-9)
+    args = parser.parse_args()
+
+    with tempfile.TemporaryDirectory() as directory:
+        binary = args.model_check or build_model_check(directory)
+        subprocess.run([binary, "crosscheck", directory, str(args.seed)], check=True)
+        results = [check_build(directory, build, args.tolerance) for build in ("rf", "bmode")]
+    print("crosscheck: %s" % ("PASS" if all(results) else "FAIL"))
+    return 0 if all(results) else 1
 
 
 if __name__ == "__main__":

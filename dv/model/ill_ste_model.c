@@ -48,7 +48,7 @@ void ste_job_decode(const unsigned int *regs, ste_job_t *job) {
   job->bmode = (int)((regs[STE_REG_JOB_MODE] >> 8) & 1);
   job->window = (int)(regs[STE_REG_STRAIN] & 0x1f);
   job->threshold = (int16_t)(regs[STE_REG_STRAIN] >> 16);
-  job->offset = (int)(regs[STE_REG_BMODE_OFFSET] & 0xff);
+  job->mean_window = (int)(regs[STE_REG_BMODE_MEAN] & 0x1ff);
   job->tag = (int)(regs[STE_REG_TAG] & 0xffff);
   for (int n = 0; n < STE_MAX_LEVELS; n++) {
     unsigned kernel = regs[STE_REG_LEVEL_KERNEL0 + 4 * n];
@@ -76,7 +76,7 @@ void ste_job_encode(const ste_job_t *job, unsigned int *regs) {
   regs[STE_REG_GRID_COUNT] = ((unsigned)job->nz & 0x1ff) | ((unsigned)job->nx & 0x1ff) << 16;
   regs[STE_REG_JOB_MODE] = ((unsigned)job->levels & 3) | ((unsigned)job->bmode & 1) << 8;
   regs[STE_REG_STRAIN] = ((unsigned)job->window & 0x1f) | ((unsigned)job->threshold & 0xffff) << 16;
-  regs[STE_REG_BMODE_OFFSET] = (unsigned)job->offset & 0xff;
+  regs[STE_REG_BMODE_MEAN] = (unsigned)job->mean_window & 0x1ff;
   regs[STE_REG_TAG] = (unsigned)job->tag & 0xffff;
   for (int n = 0; n < STE_MAX_LEVELS; n++) {
     const ste_level_t *level = &job->level[n];
@@ -86,6 +86,16 @@ void ste_job_encode(const ste_job_t *job, unsigned int *regs) {
     regs[STE_REG_LEVEL_SEARCH0 + 4 * n] = ((unsigned)level->sa & 0x7f) |
                                           ((unsigned)level->sl & 0xf) << 16;
   }
+}
+
+/* log2 of a legal bmode mean window, -1 otherwise */
+static int mean_window_log(int window) {
+  for (int m = 4; m <= 8; m++) {
+    if (window == 1 << m) {
+      return m;
+    }
+  }
+  return -1;
 }
 
 /* Entry check, first failing rule */
@@ -141,6 +151,9 @@ int ste_job_entry(const ste_job_t *job, int bmode, int queue_count) {
   }
   if (job->window < 3 || job->window > 31) {
     return STE_ENTRY_STRAIN;
+  }
+  if (bmode && mean_window_log(job->mean_window) < 0) {
+    return STE_ENTRY_MEAN_WINDOW;
   }
   return STE_ENTRY_OK;
 }
@@ -274,6 +287,9 @@ static void limbs_from(uint64_t x, uint32_t *out) {
 static void limbs_multiply(const uint32_t *a, const uint32_t *b, uint32_t *out) {
   uint32_t result[LIMBS] = {0};
   for (int i = 0; i < LIMBS; i++) {
+    if (a[i] == 0) {
+      continue;
+    }
     uint64_t carry = 0;
     for (int j = 0; i + j < LIMBS; j++) {
       uint64_t t = (uint64_t)a[i] * b[j] + result[i + j] + carry;
@@ -323,15 +339,34 @@ typedef struct {
   const int16_t *b;
 } level_ctx_t;
 
+/* Envelope minus its local mean, the window held at the line's end samples past the ends */
+static void remove_local_mean(const uint8_t *envelope, int samples, int window, int32_t *out) {
+  int m = mean_window_log(window);
+  int half = window / 2;
+  int64_t sum = 0;
+  for (int j = -half; j < half; j++) {
+    sum += envelope[j < 0 ? 0 : (j > samples - 1 ? samples - 1 : j)];
+  }
+  for (int z = 0; z < samples; z++) {
+    out[z] = (int32_t)shift_right(128 * ((int64_t)window * envelope[z] - sum) + half, m);
+
+    /* Slide the window by one sample */
+    int enter = z + half;
+    int leave = z - half;
+    sum += envelope[enter > samples - 1 ? samples - 1 : enter];
+    sum -= envelope[leave < 0 ? 0 : leave];
+  }
+}
+
 static void read_input_line(const ste_job_t *job, uint64_t base, int line, int32_t *out) {
   int sample_bytes = job->bmode ? 1 : 2;
   size_t count = (size_t)job->samples * (size_t)sample_bytes;
   uint8_t *bytes = (uint8_t *)malloc(count);
   ste_mem_read_bytes(base + (uint64_t)line * job->stride, bytes, count);
-  for (int z = 0; z < job->samples; z++) {
-    if (job->bmode) {
-      out[z] = ((int32_t)bytes[z] - job->offset) * 128;
-    } else {
+  if (job->bmode) {
+    remove_local_mean(bytes, job->samples, job->mean_window, out);
+  } else {
+    for (int z = 0; z < job->samples; z++) {
       out[z] = (int16_t)(bytes[2 * z] | bytes[2 * z + 1] << 8);
     }
   }

@@ -25,7 +25,7 @@ enum {
   STE_REG_GRID_COUNT = 8,
   STE_REG_JOB_MODE = 9,
   STE_REG_STRAIN = 10,
-  STE_REG_BMODE_OFFSET = 11,
+  STE_REG_BMODE_MEAN = 11,
   STE_REG_RESULT_LO = 12,
   STE_REG_RESULT_HI = 13,
   STE_REG_TAG = 14,
@@ -47,7 +47,8 @@ enum {
   STE_ENTRY_LEVEL_COUNT = 9,
   STE_ENTRY_KERNEL = 10,
   STE_ENTRY_SEARCH = 11,
-  STE_ENTRY_STRAIN = 12
+  STE_ENTRY_STRAIN = 12,
+  STE_ENTRY_MEAN_WINDOW = 13
 };
 
 /* Fields of ste_model_kernel_info */
@@ -97,7 +98,7 @@ typedef struct {
   int bmode;
   int window;
   int threshold; /* signed Q1.15 */
-  int offset;
+  int mean_window; /* bmode mean window M, samples */
   int tag;
   ste_level_t level[STE_MAX_LEVELS];
 } ste_job_t;

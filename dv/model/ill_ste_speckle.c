@@ -49,9 +49,17 @@ void ste_speckle_defaults(ste_speckle_t *params) {
   params->dynamic_range_db = 50.0;
 }
 
+/* lround without the library call, exact for |x| below 2^52 */
+static long round_half_away(double x) {
+  long whole = (long)x;
+  double fraction = x - (double)whole;
+  return whole + (fraction >= 0.5) - (fraction <= -0.5);
+}
+
 typedef struct {
   const ste_speckle_t *params;
   int table_half;
+  size_t table_rows;
   double *pulse_re;
   double *pulse_im;
   double *re;
@@ -79,10 +87,11 @@ static void add_scatterer(field_t *f, double z, double x, double amplitude) {
     double *re = f->re + (size_t)line * (size_t)p->samples;
     double *im = f->im ? f->im + (size_t)line * (size_t)p->samples : NULL;
     for (int s = z_lo; s <= z_hi; s++) {
-      long index = lround((s - z) * PULSE_STEPS) + f->table_half;
-      re[s] += weight * f->pulse_re[index];
+      size_t index = (size_t)(round_half_away((s - z) * PULSE_STEPS) + f->table_half);
+      size_t slot = (index % PULSE_STEPS) * f->table_rows + index / PULSE_STEPS;
+      re[s] += weight * f->pulse_re[slot];
       if (im) {
-        im[s] += weight * f->pulse_im[index];
+        im[s] += weight * f->pulse_im[slot];
       }
     }
   }
@@ -106,22 +115,28 @@ int ste_speckle_generate(const ste_speckle_t *p) {
   size_t frame_size = (size_t)p->samples * (size_t)p->lines;
   double z_ref = p->z_ref < 0.0 ? p->samples / 2.0 : p->z_ref;
 
-  /* Build the pulse table */
+  /*
+   * Build the pulse table, ordered by fractional step and then by whole
+   * sample, so one scatterer's samples read neighbouring entries
+   */
   field_t field[2];
   int table_half = (int)ceil(AXIAL_SPAN * p->axial_sigma + 2.0) * PULSE_STEPS;
   size_t table_size = 2 * (size_t)table_half + 1;
-  double *pulse_re = (double *)malloc(table_size * sizeof(double));
-  double *pulse_im = (double *)malloc(table_size * sizeof(double));
+  size_t table_rows = (table_size + PULSE_STEPS - 1) / PULSE_STEPS;
+  double *pulse_re = (double *)calloc(table_rows * PULSE_STEPS, sizeof(double));
+  double *pulse_im = (double *)calloc(table_rows * PULSE_STEPS, sizeof(double));
   for (size_t i = 0; i < table_size; i++) {
     double t = ((double)i - table_half) / PULSE_STEPS;
     double envelope = exp(-0.5 * t * t / (p->axial_sigma * p->axial_sigma));
     double phase = 6.283185307179586 * p->centre_frequency * t;
-    pulse_re[i] = envelope * cos(phase);
-    pulse_im[i] = envelope * sin(phase);
+    size_t slot = (i % PULSE_STEPS) * table_rows + i / PULSE_STEPS;
+    pulse_re[slot] = envelope * cos(phase);
+    pulse_im[slot] = envelope * sin(phase);
   }
   for (int k = 0; k < 2; k++) {
     field[k].params = p;
     field[k].table_half = table_half;
+    field[k].table_rows = table_rows;
     field[k].pulse_re = pulse_re;
     field[k].pulse_im = pulse_im;
     field[k].re = (double *)calloc(frame_size, sizeof(double));

@@ -17,6 +17,15 @@
 #define ACCURACY_NCC_TARGET (1.0 / 1024.0)
 #define TRACKING_HIT_TARGET 0.97
 #define TRACKING_STRAIN_TARGET 0.001
+#define MOTION_AXIAL_MAX 40.0
+#define MOTION_LATERAL_MAX 3.0
+#define TRACKING_STRAIN (-0.02)
+#define TRACKING_SNR_DB 20.0
+#define DEFAULT_MEAN_WINDOW 64
+#define MEAN_WINDOWS 5
+#define MISSES_SHOWN 5
+
+static const int mean_windows[MEAN_WINDOWS] = {16, 32, 64, 128, 256};
 
 static int inconsistencies;
 
@@ -30,6 +39,36 @@ static void report_inconsistency(const char *what, int k, int level) {
 }
 
 static const char *build_name(int bmode) { return bmode ? "bmode" : "rf"; }
+
+/* Mean windows measured for a build, the rf build ignoring the field */
+static int window_count(int bmode) { return bmode ? MEAN_WINDOWS : 1; }
+
+static int window_at(int bmode, int i) { return bmode ? mean_windows[i] : DEFAULT_MEAN_WINDOW; }
+
+static int default_window_index(int bmode) {
+  for (int i = 0; i < window_count(bmode); i++) {
+    if (window_at(bmode, i) == DEFAULT_MEAN_WINDOW) {
+      return i;
+    }
+  }
+  return 0;
+}
+
+/* Print one target line, with digits added until the printed value gives the same verdict */
+static void target_line(const char *figure, int bmode, double value, int decimals, int at_most,
+                        double limit, const char *note) {
+  char text[64];
+  int pass = at_most ? value <= limit : value >= limit;
+  for (;; decimals++) {
+    snprintf(text, sizeof(text), "%.*f", decimals, value);
+    double printed = strtod(text, NULL);
+    if ((at_most ? printed <= limit : printed >= limit) == pass || decimals >= 17) {
+      break;
+    }
+  }
+  printf("target: %s %s %s %s %.10g %s%s%s\n", figure, build_name(bmode), text,
+         at_most ? "<=" : ">=", limit, verdict(pass), note[0] ? " " : "", note);
+}
 
 /* Reference job with its three levels, or its coarse and fine levels in the bmode build */
 static void reference_job(ste_job_t *job, int bmode) {
@@ -49,6 +88,7 @@ static void reference_job(ste_job_t *job, int bmode) {
   job->nx = 64;
   job->window = 15;
   job->threshold = 9830;
+  job->mean_window = DEFAULT_MEAN_WINDOW;
   job->level[0] = (ste_level_t){16, 5, 2, 16, 4};
   if (bmode) {
     job->levels = 2;
@@ -60,21 +100,22 @@ static void reference_job(ste_job_t *job, int bmode) {
   }
 }
 
-/* Subtract the mean envelope level of frame A, so the bmode samples have no large constant part */
-static void mean_offset(ste_job_t *job) {
-  if (!job->bmode) {
-    return;
+/* Grid that keeps every kernel's true match inside the frame under the largest motion */
+static void inset_grid(ste_job_t *job) {
+  double largest_axial = MOTION_AXIAL_MAX + fabs(TRACKING_STRAIN) * job->samples / 2.0;
+  int half_axial = 0, half_lateral = 0;
+  for (int n = 0; n < job->levels; n++) {
+    int half = (job->level[n].ka << job->level[n].dlog) / 2;
+    half_axial = half > half_axial ? half : half_axial;
+    half_lateral = job->level[n].kl / 2 > half_lateral ? job->level[n].kl / 2 : half_lateral;
   }
-  uint8_t *line = (uint8_t *)malloc((size_t)job->samples);
-  uint64_t sum = 0;
-  for (int x = 0; x < job->lines; x++) {
-    ste_mem_read_bytes(job->frame_a + (uint64_t)x * job->stride, line, (size_t)job->samples);
-    for (int z = 0; z < job->samples; z++) {
-      sum += line[z];
-    }
-  }
-  free(line);
-  job->offset = (int)(sum / ((uint64_t)job->lines * (uint64_t)job->samples));
+  int margin_z = (int)ceil(largest_axial) + half_axial;
+  int margin_x = (int)ceil(MOTION_LATERAL_MAX) + half_lateral;
+  job->z0 = margin_z;
+  job->dz = (job->samples - 1 - 2 * margin_z) / (job->nz - 1);
+  job->x0 = margin_x;
+  job->dx = 2;
+  job->nx = (job->lines - 1 - 2 * margin_x) / job->dx + 1;
 }
 
 static int make_frames(ste_job_t *job, uint64_t seed, double tz, double tx, double strain,
@@ -93,9 +134,7 @@ static int make_frames(ste_job_t *job, uint64_t seed, double tz, double tx, doub
   p.strain = strain;
   p.snr_db = snr_db;
   ste_mem_clear();
-  int status = ste_speckle_generate(&p);
-  mean_offset(job);
-  return status;
+  return ste_speckle_generate(&p);
 }
 
 static int run_job(const ste_job_t *job, double *seconds) {
@@ -111,48 +150,136 @@ static int run_job(const ste_job_t *job, double *seconds) {
   return count;
 }
 
-/* Fixed point against the double path */
+/* Sums over the kernels of one measurement */
+typedef struct {
+  long kernels;
+  long peaks_differ;
+  double sum_a;
+  double sum_l;
+  double worst_ncc;
+  long hits;
+  long strain_count;
+  double strain_sum;
+} tally_t;
+
+static double rms_a(const tally_t *t) { return t->kernels ? sqrt(t->sum_a / t->kernels) : 0.0; }
+
+static double rms_l(const tally_t *t) { return t->kernels ? sqrt(t->sum_l / t->kernels) : 0.0; }
+
+static double hit_fraction(const tally_t *t) {
+  return t->kernels ? (double)t->hits / t->kernels : 0.0;
+}
+
+static double strain_error_points(const tally_t *t) {
+  double mean = t->strain_count ? t->strain_sum / t->strain_count : 0.0;
+  return 100.0 * fabs(mean - TRACKING_STRAIN);
+}
+
+/* Add the last run's records against the double path */
+static void add_accuracy(const ste_job_t *job, int count, tally_t *t) {
+  for (int k = 0; k < count; k++) {
+    uint64_t r = ste_model_record(k);
+    const ste_kernel_t *fine = ste_model_kernel(k, job->levels - 1);
+    double ea = ste_record_disp_a(r) / 256.0 - ste_model_double_disp_a(k);
+    double el = ste_record_disp_l(r) / 256.0 - ste_model_double_disp_l(k);
+    double en = fabs(ste_record_ncc(r) / 32768.0 - ste_model_double_ncc(k));
+    t->sum_a += ea * ea;
+    t->sum_l += el * el;
+    t->worst_ncc = en > t->worst_ncc ? en : t->worst_ncc;
+    t->peaks_differ += fine->ca + fine->peak_a != fine->dbl.ca + fine->dbl.peak_a ||
+                       fine->cl + fine->peak_l != fine->dbl.cl + fine->dbl.peak_l;
+    t->kernels++;
+  }
+}
+
+/* Add the last run's records against the known motion, returns the hits */
+static long add_tracking(const ste_job_t *job, int count, double tz, double tx, int show,
+                         tally_t *t) {
+  double z_ref = job->samples / 2.0;
+  long hits = 0, misses = 0;
+  for (int k = 0; k < count; k++) {
+    int iz = k % job->nz;
+    int ix = k / job->nz;
+    int z = job->z0 + iz * job->dz;
+    uint64_t r = ste_model_record(k);
+    double error_a = ste_record_disp_a(r) / 256.0 - (tz + TRACKING_STRAIN * (z - z_ref));
+    double error_l = ste_record_disp_l(r) / 256.0 - tx;
+    if (fabs(error_a) <= 1.0 && fabs(error_l) <= 1.0) {
+      hits++;
+    } else if (show && misses++ < MISSES_SHOWN) {
+      printf("  miss: motion (%.1f, %.1f) kernel %d (iz %d, ix %d): axial error %.2f, lateral "
+             "error %.2f, NCC %.3f, flags %d%d%d\n",
+             tz, tx, k, iz, ix, error_a, error_l, ste_record_ncc(r) / 32768.0, ste_record_zero(r),
+             ste_record_edge(r), ste_record_masked(r));
+    }
+    if (!ste_record_masked(r)) {
+      t->strain_sum += ste_record_strain(r) / 4096.0;
+      t->strain_count++;
+    }
+  }
+  t->hits += hits;
+  t->kernels += count;
+  return hits;
+}
+
+/* Fixed point against the double path, on the inset grid and the full grid */
 static void accuracy(int bmode) {
   static const struct {
     uint64_t seed;
     double tz, tx, strain;
   } cases[] = {{11, 12.3, 0.6, -0.01}, {12, -7.8, -1.3, -0.02}, {13, 25.1, 2.2, 0.005}};
-  double sum_a = 0.0, sum_l = 0.0, worst_ncc = 0.0;
-  long count = 0, peaks_differ = 0;
+  tally_t inset[MEAN_WINDOWS], full;
+  int chosen = default_window_index(bmode);
+  memset(inset, 0, sizeof(inset));
+  memset(&full, 0, sizeof(full));
 
+  ste_job_t full_job, inset_job;
+  reference_job(&full_job, bmode);
+  inset_job = full_job;
+  inset_grid(&inset_job);
   printf("accuracy: %s build, fixed point against the double path, reference job%s, 20 dB SNR\n",
          build_name(bmode), bmode ? " without its middle level, envelope samples" : "");
+  printf("  inset grid %d x %d from (%d, %d) step (%d, %d), full grid %d x %d from (%d, %d) step "
+         "(%d, %d)\n",
+         inset_job.nz, inset_job.nx, inset_job.z0, inset_job.x0, inset_job.dz, inset_job.dx,
+         full_job.nz, full_job.nx, full_job.z0, full_job.x0, full_job.dz, full_job.dx);
   for (size_t c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
-    ste_job_t job;
-    double seconds;
-    reference_job(&job, bmode);
-    make_frames(&job, cases[c].seed, cases[c].tz, cases[c].tx, cases[c].strain, 20.0);
-    int kernels = run_job(&job, &seconds);
-    printf("  case %zu: motion (%.2f, %.2f), strain %.3f, %d kernels, offset %d, model %.2f s\n", c,
-           cases[c].tz, cases[c].tx, cases[c].strain, kernels, job.offset, seconds);
-    for (int k = 0; k < kernels; k++) {
-      uint64_t r = ste_model_record(k);
-      const ste_kernel_t *fine = ste_model_kernel(k, job.levels - 1);
-      double ea = ste_record_disp_a(r) / 256.0 - ste_model_double_disp_a(k);
-      double el = ste_record_disp_l(r) / 256.0 - ste_model_double_disp_l(k);
-      double en = fabs(ste_record_ncc(r) / 32768.0 - ste_model_double_ncc(k));
-      sum_a += ea * ea;
-      sum_l += el * el;
-      worst_ncc = en > worst_ncc ? en : worst_ncc;
-      peaks_differ += fine->ca + fine->peak_a != fine->dbl.ca + fine->dbl.peak_a ||
-                      fine->cl + fine->peak_l != fine->dbl.cl + fine->dbl.peak_l;
-      count++;
+    make_frames(&full_job, cases[c].seed, cases[c].tz, cases[c].tx, cases[c].strain, 20.0);
+    for (int i = 0; i < window_count(bmode); i++) {
+      inset_job.mean_window = window_at(bmode, i);
+      add_accuracy(&inset_job, run_job(&inset_job, NULL), &inset[i]);
     }
+    double seconds;
+    int kernels = run_job(&full_job, &seconds);
+    add_accuracy(&full_job, kernels, &full);
+    printf("  case %zu: motion (%.2f, %.2f), strain %.3f, %d kernels, model %.2f s\n", c,
+           cases[c].tz, cases[c].tx, cases[c].strain, kernels, seconds);
   }
-  double rms_a = sqrt(sum_a / count);
-  double rms_l = sqrt(sum_l / count);
-  printf("  kernels %ld, integer peak differs in %ld\n", count, peaks_differ);
-  printf("  axial displacement RMS    %.5f sample, target <= %.2f: %s\n", rms_a,
-         ACCURACY_RMS_TARGET, verdict(rms_a <= ACCURACY_RMS_TARGET));
-  printf("  lateral displacement RMS  %.5f line, target <= %.2f: %s\n", rms_l,
-         ACCURACY_RMS_TARGET, verdict(rms_l <= ACCURACY_RMS_TARGET));
-  printf("  peak NCC max error        %.7f, target <= %.7f: %s\n", worst_ncc,
-         ACCURACY_NCC_TARGET, verdict(worst_ncc <= ACCURACY_NCC_TARGET));
+
+  /* Sweep of the mean window */
+  for (int i = 0; bmode && i < window_count(bmode); i++) {
+    printf("  mean window %3d: inset grid axial RMS %.5f, lateral RMS %.5f, NCC error %.7f, "
+           "integer peak differs in %ld\n",
+           window_at(bmode, i), rms_a(&inset[i]), rms_l(&inset[i]), inset[i].worst_ncc,
+           inset[i].peaks_differ);
+  }
+
+  const tally_t *in = &inset[chosen], *fu = &full;
+  char note[96];
+  snprintf(note, sizeof(note), "%ld kernels, integer peak differs in %ld", in->kernels,
+           in->peaks_differ);
+  if (bmode) {
+    snprintf(note, sizeof(note), "%ld kernels, integer peak differs in %ld, mean window %d",
+             in->kernels, in->peaks_differ, DEFAULT_MEAN_WINDOW);
+  }
+  target_line("axial_rms_inset", bmode, rms_a(in), 5, 1, ACCURACY_RMS_TARGET, note);
+  target_line("lateral_rms_inset", bmode, rms_l(in), 5, 1, ACCURACY_RMS_TARGET, "");
+  target_line("ncc_error_inset", bmode, in->worst_ncc, 7, 1, ACCURACY_NCC_TARGET, "");
+  snprintf(note, sizeof(note), "%ld kernels, integer peak differs in %ld", fu->kernels,
+           fu->peaks_differ);
+  target_line("axial_rms_full", bmode, rms_a(fu), 5, 1, ACCURACY_RMS_TARGET, note);
+  target_line("lateral_rms_full", bmode, rms_l(fu), 5, 1, ACCURACY_RMS_TARGET, "");
+  target_line("ncc_error_full", bmode, fu->worst_ncc, 7, 1, ACCURACY_NCC_TARGET, "");
 }
 
 /* Tracking against the known motion */
@@ -162,72 +289,60 @@ static void tracking(int bmode) {
     double tz, tx;
   } cases[] = {{21, 40.0, 3.0},  {22, -40.0, -3.0}, {23, 40.0, -3.0}, {24, -40.0, 3.0},
                {25, 23.7, 1.4},  {26, -11.2, -2.6}, {27, 0.0, 0.0}};
-  const double strain = -0.02;
-  const double snr_db = 20.0;
-  long kernels = 0, hits = 0, strain_count = 0;
-  double strain_sum = 0.0;
+  enum { CASES = sizeof(cases) / sizeof(cases[0]) };
+  tally_t tally[MEAN_WINDOWS];
+  long case_hits[MEAN_WINDOWS][CASES];
+  int chosen = default_window_index(bmode);
+  memset(tally, 0, sizeof(tally));
 
-  /* Keep every true match inside the frame */
   ste_job_t job;
   reference_job(&job, bmode);
-  double z_ref = job.samples / 2.0;
-  double largest_axial = 40.0 + fabs(strain) * z_ref;
-  double largest_lateral = 3.0;
-  int half_axial = 0, half_lateral = 0;
-  for (int n = 0; n < job.levels; n++) {
-    int half = (job.level[n].ka << job.level[n].dlog) / 2;
-    half_axial = half > half_axial ? half : half_axial;
-    half_lateral = job.level[n].kl / 2 > half_lateral ? job.level[n].kl / 2 : half_lateral;
-  }
-  int margin_z = (int)ceil(largest_axial) + half_axial;
-  int margin_x = (int)ceil(largest_lateral) + half_lateral;
-  job.z0 = margin_z;
-  job.dz = (job.samples - 1 - 2 * margin_z) / (job.nz - 1);
-  job.x0 = margin_x;
-  job.dx = 2;
-  job.nx = (job.lines - 1 - 2 * margin_x) / job.dx + 1;
-
+  inset_grid(&job);
   printf("tracking: %s build, %d x %d grid from (%d, %d) step (%d, %d), strain %.3f, %.0f dB SNR\n",
-         build_name(bmode), job.nz, job.nx, job.z0, job.x0, job.dz, job.dx, strain, snr_db);
-  for (size_t c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
-    make_frames(&job, cases[c].seed, cases[c].tz, cases[c].tx, strain, snr_db);
-    int count = run_job(&job, NULL);
-    int case_hits = 0;
-    for (int k = 0; k < count; k++) {
-      int iz = k % job.nz;
-      int ix = k / job.nz;
-      int z = job.z0 + iz * job.dz;
-      uint64_t r = ste_model_record(k);
-      double truth_a = cases[c].tz + strain * (z - z_ref);
-      double error_a = ste_record_disp_a(r) / 256.0 - truth_a;
-      double error_l = ste_record_disp_l(r) / 256.0 - cases[c].tx;
-      if (fabs(error_a) <= 1.0 && fabs(error_l) <= 1.0) {
-        case_hits++;
-      } else {
-        printf("  miss: motion (%.1f, %.1f) kernel %d (iz %d, ix %d): axial error %.2f, lateral "
-               "error %.2f, NCC %.3f, flags %d%d%d\n",
-               cases[c].tz, cases[c].tx, k, iz, ix, error_a, error_l, ste_record_ncc(r) / 32768.0,
-               ste_record_zero(r), ste_record_edge(r), ste_record_masked(r));
-      }
-      if (!ste_record_masked(r)) {
-        strain_sum += ste_record_strain(r) / 4096.0;
-        strain_count++;
+         build_name(bmode), job.nz, job.nx, job.z0, job.x0, job.dz, job.dx, TRACKING_STRAIN,
+         TRACKING_SNR_DB);
+  for (int c = 0; c < CASES; c++) {
+    make_frames(&job, cases[c].seed, cases[c].tz, cases[c].tx, TRACKING_STRAIN, TRACKING_SNR_DB);
+    for (int i = 0; i < window_count(bmode); i++) {
+      job.mean_window = window_at(bmode, i);
+      int count = run_job(&job, NULL);
+      case_hits[i][c] = add_tracking(&job, count, cases[c].tz, cases[c].tx, i == chosen, &tally[i]);
+      if (i == chosen) {
+        printf("  case %d: motion (%.1f, %.1f), %ld of %d within one sample\n", c, cases[c].tz,
+               cases[c].tx, case_hits[i][c], count);
       }
     }
-    printf("  case %zu: motion (%.1f, %.1f), offset %d, %d of %d within one sample\n", c, cases[c].tz,
-           cases[c].tx, job.offset, case_hits, count);
-    hits += case_hits;
-    kernels += count;
   }
 
-  double fraction = kernels ? (double)hits / kernels : 0.0;
-  double mean_strain = strain_count ? strain_sum / strain_count : 0.0;
-  double strain_error = fabs(mean_strain - strain);
-  printf("  kernels within one sample %.4f (%ld misses of %ld), target >= %.2f: %s\n", fraction,
-         kernels - hits, kernels, TRACKING_HIT_TARGET, verdict(fraction >= TRACKING_HIT_TARGET));
-  printf("  mean strain %.6f over %ld kernels, truth %.6f, error %.4f points, target <= %.1f: %s\n",
-         mean_strain, strain_count, strain, 100.0 * strain_error, 100.0 * TRACKING_STRAIN_TARGET,
-         verdict(strain_count > 0 && strain_error <= TRACKING_STRAIN_TARGET));
+  /* Sweep of the mean window */
+  for (int i = 0; bmode && i < window_count(bmode); i++) {
+    printf("  mean window %3d: within one sample %.4f (%ld misses of %ld), mean strain error "
+           "%.4f points, hits by case",
+           window_at(bmode, i), hit_fraction(&tally[i]), tally[i].kernels - tally[i].hits,
+           tally[i].kernels, strain_error_points(&tally[i]));
+    for (int c = 0; c < CASES; c++) {
+      printf(" %ld", case_hits[i][c]);
+    }
+    printf("\n");
+  }
+
+  const tally_t *t = &tally[chosen];
+  char note[96];
+  snprintf(note, sizeof(note), "%ld misses of %ld", t->kernels - t->hits, t->kernels);
+  if (bmode) {
+    snprintf(note, sizeof(note), "%ld misses of %ld, mean window %d", t->kernels - t->hits,
+             t->kernels, DEFAULT_MEAN_WINDOW);
+  }
+  target_line("hit_fraction", bmode, hit_fraction(t), 4, 0, TRACKING_HIT_TARGET, note);
+  snprintf(note, sizeof(note), "mean strain %.6f over %ld kernels, truth %.3f",
+           t->strain_count ? t->strain_sum / t->strain_count : 0.0, t->strain_count,
+           TRACKING_STRAIN);
+  if (t->strain_count == 0) {
+    printf("  no kernel passed the strain mask\n");
+    inconsistencies++;
+  }
+  target_line("strain_error_points", bmode, strain_error_points(t), 4, 1,
+              100.0 * TRACKING_STRAIN_TARGET, note);
 }
 
 /* Invariants on one kernel */
@@ -305,7 +420,7 @@ static void random_job(ste_rng_t *rng, ste_job_t *job) {
   job->frame_a = BASE_A + (uint64_t)(sample_bytes * ste_rng_range(rng, 0, 63));
   job->frame_b = BASE_B + (uint64_t)(sample_bytes * ste_rng_range(rng, 0, 63));
   job->result = BASE_RESULT;
-  job->offset = ste_rng_range(rng, 0, 255);
+  job->mean_window = job->bmode ? 16 << ste_rng_range(rng, 0, 4) : ste_rng_range(rng, 0, 511);
   job->nz = ste_rng_range(rng, 1, job->samples < 24 ? job->samples : 24);
   job->nx = ste_rng_range(rng, 1, job->lines < 12 ? job->lines : 12);
   job->dz = job->nz > 1 ? ste_rng_range(rng, 1, (job->samples - 1) / (job->nz - 1)) : ste_rng_range(rng, 0, 9);
@@ -339,12 +454,10 @@ static const char *random_frames(ste_rng_t *rng, const ste_job_t *job) {
                            (int)job->stride, job->samples, job->lines, 0, 0, 0);
       return "random";
     case 1:
-      /* A level at the bmode offset converts to zero */
+      /* A zero rf level, or any bmode level, converts to zero */
       ste_mem_fill_pattern(STE_PATTERN_CONSTANT, 0, job->bmode, job->frame_a, (int)job->stride,
                            job->samples, job->lines,
-                           ste_rng_range(rng, 0, 1) ? (job->bmode ? job->offset : 0)
-                                                    : ste_rng_range(rng, 0, 255),
-                           0, 0);
+                           ste_rng_range(rng, 0, 1) ? 0 : ste_rng_range(rng, 0, 255), 0, 0);
       ste_mem_fill_pattern(STE_PATTERN_CONSTANT, 0, job->bmode, job->frame_b, (int)job->stride,
                            job->samples, job->lines, ste_rng_range(rng, -200, 200), 0, 0);
       return "constant";
@@ -432,11 +545,37 @@ static void check_arithmetic(ste_rng_t *rng, int count) {
   inconsistencies += compare_faults + ncc_faults;
 }
 
+/* Entry rule 13 over every mean window value, and the field's round trip */
+static void check_mean_window_rule(void) {
+  int faults = 0;
+  for (int bmode = 0; bmode <= 1; bmode++) {
+    ste_job_t job, decoded;
+    unsigned int regs[STE_REG_WORDS];
+    reference_job(&job, bmode);
+    for (int window = 0; window < 512; window++) {
+      int legal = window >= 16 && window <= 256 && (window & (window - 1)) == 0;
+      job.mean_window = window;
+      faults += ste_job_entry(&job, bmode, 0) != (bmode && !legal ? STE_ENTRY_MEAN_WINDOW : 0);
+      ste_job_encode(&job, regs);
+      ste_job_decode(regs, &decoded);
+      faults += decoded.mean_window != window;
+    }
+
+    /* An earlier rule wins */
+    job.mean_window = 24;
+    job.window = 2;
+    faults += ste_job_entry(&job, bmode, 0) != STE_ENTRY_STRAIN;
+  }
+  printf("  entry: mean window rule over 0 to 511 in both builds, %d faults\n", faults);
+  inconsistencies += faults;
+}
+
 static void selftest(int jobs, uint64_t seed) {
   ste_rng_t rng;
   ste_rng_seed(&rng, seed);
   printf("selftest: %d random jobs from seed %llu\n", jobs, (unsigned long long)seed);
   check_arithmetic(&rng, 200000);
+  check_mean_window_rule();
   long kernels = 0, searched = 0, empty = 0, zero = 0, edge = 0;
   for (int i = 0; i < jobs; i++) {
     ste_job_t job;
@@ -475,16 +614,18 @@ static void selftest(int jobs, uint64_t seed) {
   printf("  invariants: %s (%d inconsistencies)\n", verdict(inconsistencies == 0), inconsistencies);
 }
 
-/* Dump frames and double NCC maps for the scipy cross-check */
-static int crosscheck(const char *directory, uint64_t seed) {
+/* Dump frames and double NCC maps of one build for the scipy cross-check */
+static int crosscheck_build(const char *directory, uint64_t seed, int bmode) {
+  const char *prefix = build_name(bmode);
   ste_job_t job;
   memset(&job, 0, sizeof(job));
   job.frame_a = BASE_A;
   job.frame_b = BASE_B;
   job.result = BASE_RESULT;
+  job.bmode = bmode;
   job.samples = 512;
   job.lines = 32;
-  job.stride = 1024;
+  job.stride = bmode ? 512 : 1024;
   job.z0 = 8;
   job.dz = 71;
   job.nz = 8;
@@ -493,16 +634,18 @@ static int crosscheck(const char *directory, uint64_t seed) {
   job.nx = 6;
   job.levels = 2;
   job.window = 5;
+  job.mean_window = DEFAULT_MEAN_WINDOW;
   job.level[0] = (ste_level_t){16, 3, 2, 8, 2};
   job.level[1] = (ste_level_t){32, 5, 0, 4, 1};
-  printf("crosscheck: frames 32 x 512, seed %llu, two levels\n", (unsigned long long)seed);
+  printf("crosscheck: %s build, frames 32 x 512, seed %llu, two levels\n", prefix,
+         (unsigned long long)seed);
   make_frames(&job, seed, 3.4, 0.7, -0.01, 30.0);
   run_job(&job, NULL);
 
   char path[1024];
   for (int n = 0; n < job.levels; n++) {
     for (int frame = 0; frame < 2; frame++) {
-      snprintf(path, sizeof(path), "%s/level%d_%c.bin", directory, n, frame ? 'b' : 'a');
+      snprintf(path, sizeof(path), "%s/%s_level%d_%c.bin", directory, prefix, n, frame ? 'b' : 'a');
       FILE *f = fopen(path, "wb");
       if (f == NULL) {
         printf("  cannot write %s\n", path);
@@ -517,7 +660,45 @@ static int crosscheck(const char *directory, uint64_t seed) {
     }
   }
 
-  snprintf(path, sizeof(path), "%s/kernels.txt", directory);
+  /* Envelope bytes, from which the script rebuilds the input samples */
+  for (int frame = 0; bmode && frame < 2; frame++) {
+    snprintf(path, sizeof(path), "%s/%s_envelope_%c.bin", directory, prefix, frame ? 'b' : 'a');
+    FILE *f = fopen(path, "wb");
+    if (f == NULL) {
+      printf("  cannot write %s\n", path);
+      return 1;
+    }
+    uint8_t *line = (uint8_t *)malloc((size_t)job.samples);
+    for (int x = 0; x < job.lines; x++) {
+      ste_mem_read_bytes((frame ? job.frame_b : job.frame_a) + (uint64_t)x * job.stride, line,
+                         (size_t)job.samples);
+      fwrite(line, 1, (size_t)job.samples, f);
+    }
+    free(line);
+    fclose(f);
+  }
+
+  /* Input samples of every mean window, frame A */
+  for (int i = 0; bmode && i < MEAN_WINDOWS; i++) {
+    ste_job_t sweep = job;
+    sweep.mean_window = mean_windows[i];
+    run_job(&sweep, NULL);
+    snprintf(path, sizeof(path), "%s/%s_input%d_a.bin", directory, prefix, mean_windows[i]);
+    FILE *f = fopen(path, "wb");
+    if (f == NULL) {
+      printf("  cannot write %s\n", path);
+      return 1;
+    }
+    for (int x = 0; x < job.lines; x++) {
+      int length;
+      const int16_t *line = ste_model_level_line(0, job.levels - 1, x, &length);
+      fwrite(line, sizeof(int16_t), (size_t)length, f);
+    }
+    fclose(f);
+  }
+  run_job(&job, NULL);
+
+  snprintf(path, sizeof(path), "%s/%s_kernels.txt", directory, prefix);
   FILE *f = fopen(path, "w");
   if (f == NULL) {
     printf("  cannot write %s\n", path);
@@ -529,7 +710,7 @@ static int crosscheck(const char *directory, uint64_t seed) {
     ste_model_level_line(0, n, 0, &length);
     fprintf(f, " length%d %d dlog%d %d", n, length, n, job.level[n].dlog);
   }
-  fprintf(f, "\n");
+  fprintf(f, " mean_window %d\n", bmode ? job.mean_window : 0);
   static double map[(2 * 64 + 1) * (2 * 8 + 1)];
   int written = 0;
   for (int n = 0; n < job.levels; n++) {
@@ -572,7 +753,8 @@ int main(int argc, char **argv) {
       fprintf(stderr, "usage: model_check crosscheck DIRECTORY [SEED]\n");
       return 2;
     }
-    if (crosscheck(argv[2], argc > 3 ? strtoull(argv[3], NULL, 0) : 5)) {
+    uint64_t seed = argc > 3 ? strtoull(argv[3], NULL, 0) : 5;
+    if (crosscheck_build(argv[2], seed, 0) || crosscheck_build(argv[2], seed, 1)) {
       return 1;
     }
   }
