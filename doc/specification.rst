@@ -181,7 +181,9 @@ Tiles and fills
 
 A tile is a run of at most 32 consecutive kernels of one grid column. Its reference rectangle is the union of their clipped footprints and its search rectangle the union of their search footprints, the footprint moved by every legal lag. A kernel with an empty rectangle contributes its own footprint at zero displacement to the search rectangle instead. Each rectangle starts at the word boundary ``ts = 16 floor(z_min / 16)`` below its own first sample and has one pitch P, in words, for all its lines. Line slot s holds frame line ``x_first + s`` at words ``s P`` to ``s P + P - 1``, where ``x_first`` is the rectangle's first line. A tile is accepted when its search rectangle fits in 1,024 words and its reference rectangle in 512 words.
 
-A fill of P words per line needs ``T = 16 P D + 9 (D - 1)`` input samples per line, starting at full-rate position ``D ts - R_D``. The fill descriptor gives how many of them lie before the frame (zeros before), inside it (memory samples) and after it (zeros after). The read descriptor fetches the memory samples. The pyramid filter writes exactly P words per line and signals ``fill_done`` with the half after the last word. For D = 1 the pyramid filter passes the samples through.
+A fill of P words per line needs ``T = 16 P D + 9 (D - 1)`` input samples per line, starting at full-rate position ``D ts - R_D``. The fill descriptor gives how many of them lie before the frame (zeros before), inside it (memory samples) and after it (zeros after). In the rf build the read descriptor fetches the memory samples. The pyramid filter writes exactly P words per line and signals ``fill_done`` with the half after the last word. For D = 1 the pyramid filter passes the samples through.
+
+In the bmode build the memory samples run from frame position ``lo`` to ``hi - 1``, and the mean of each needs M/2 more samples on either side. The read descriptor therefore fetches positions ``f0 = max(lo - M/2, 0)`` to ``f1 - 1`` with ``f1 = min(hi + M/2, N)``, and the fill descriptor adds three fields: ``ILL_FILL_MEAN_LOG`` holds m, ``ILL_FILL_MEAN_FETCH`` the fetched count ``f1 - f0``, and ``ILL_FILL_MEAN_HEAD`` the count ``max(M/2 - lo, 0)`` of copies of ``e[0]`` that stand in for the samples before the frame. The pyramid filter forms every mean from the start of this wider line, repeats ``e[N - 1]`` past the frame's end, and passes only the converted memory samples on, so the widening changes neither the tile rectangles nor the planner's checks. The rf build leaves the three fields zero.
 
 The sequencer issues a tile's read and fill descriptors (reference, then search) only when the half they fill is free, and a tile's kernel descriptors only after both fills are done. The correlation array reports ``tile_release`` with the half once the words of the last read of a descriptor marked ``ILL_KD_TILE_LAST`` have come back from the buffer, which frees the half. Releasing on the request alone would be unsafe, because a read held in the macro outputs by a stall could be disturbed by the next fill's writes. The read channel therefore never waits for a free half.
 

@@ -21,6 +21,7 @@ rtl/ill_ste_dma_realign.v
 rtl/ill_ste_dma_wr.v
 rtl/ill_ste_pyramid.v
 rtl/ill_ste_pyramid_unpack.v
+rtl/ill_ste_pyramid_mean.v
 rtl/ill_ste_pyramid_insert.v
 rtl/ill_ste_halfband.v
 rtl/ill_ste_pyramid_writer.v

@@ -55,7 +55,9 @@
 `define ILL_LEVEL_W 2
 `define ILL_STRAIN_WIN_W 5
 `define ILL_TAG_W 16
-`define ILL_OFFSET_W 8
+`define ILL_MEAN_W 9
+`define ILL_MEAN_LOG_W 4
+`define ILL_MEAN_HEAD_W 8
 `define ILL_QUEUE_DEPTH 8
 `define ILL_QUEUE_COUNT_W 4
 
@@ -116,6 +118,7 @@
 `define ILL_REG_DONE_COUNT 12'h020
 `define ILL_REG_ERR_ADDR_LO 12'h024
 `define ILL_REG_ERR_ADDR_HI 12'h028
+`define ILL_REG_VERSION 12'h02C
 `define ILL_REG_JOB_CYCLES 12'h030
 `define ILL_REG_BUSY_CYCLES 12'h034
 `define ILL_REG_LEVEL0_CYCLES 12'h038
@@ -132,7 +135,7 @@
 `define ILL_REG_GRID_COUNT 12'h120
 `define ILL_REG_JOB_MODE 12'h124
 `define ILL_REG_STRAIN 12'h128
-`define ILL_REG_BMODE_OFFSET 12'h12C
+`define ILL_REG_BMODE_MEAN 12'h12C
 `define ILL_REG_RESULT_LO 12'h130
 `define ILL_REG_RESULT_HI 12'h134
 `define ILL_REG_TAG 12'h138
@@ -144,6 +147,7 @@
 `define ILL_REG_LEVEL_SEARCH2 12'h164
 
 `define ILL_ID_VALUE 32'h5354_4531
+`define ILL_VERSION_VALUE 32'h0000_0100
 
 // Register fields
 `define ILL_CTRL_RESUME 0
@@ -172,6 +176,7 @@
 `define ILL_MODE_FORMAT 8
 `define ILL_STRAIN_WIN 4:0
 `define ILL_STRAIN_THRESHOLD 31:16
+`define ILL_MEAN_WINDOW 8:0
 `define ILL_LEVEL_KA 8:0
 `define ILL_LEVEL_KL 19:16
 `define ILL_LEVEL_DLOG 25:24
@@ -202,6 +207,7 @@
 `define ILL_ENTRY_KERNEL 4'd10
 `define ILL_ENTRY_SEARCH 4'd11
 `define ILL_ENTRY_STRAIN 4'd12
+`define ILL_ENTRY_MEAN_WINDOW 4'd13
 
 // Record layout
 `define ILL_REC_W 64
@@ -237,12 +243,12 @@
 `define ILL_JOB_LEVELS 233:232
 `define ILL_JOB_STRAIN_WIN 238:234
 `define ILL_JOB_THRESHOLD 254:239
-`define ILL_JOB_OFFSET 262:255
-`define ILL_JOB_TAG 278:263
-`define ILL_JOB_LEVEL0 310:279
-`define ILL_JOB_LEVEL1 342:311
-`define ILL_JOB_LEVEL2 374:343
-`define ILL_JOB_W 375
+`define ILL_JOB_MEAN 263:255
+`define ILL_JOB_TAG 279:264
+`define ILL_JOB_LEVEL0 311:280
+`define ILL_JOB_LEVEL1 343:312
+`define ILL_JOB_LEVEL2 375:344
+`define ILL_JOB_W 376
 
 // Read fetch descriptor, sequencer to DMA
 `define ILL_RDD_ADDR 39:0
@@ -260,8 +266,10 @@
 `define ILL_FILL_ZEROS_BEFORE 34:25
 `define ILL_FILL_MEM_SAMPLES 48:35
 `define ILL_FILL_ZEROS_AFTER 58:49
-`define ILL_FILL_OFFSET 66:59
-`define ILL_FILL_W 67
+`define ILL_FILL_MEAN_LOG 62:59
+`define ILL_FILL_MEAN_HEAD 70:63
+`define ILL_FILL_MEAN_FETCH 84:71
+`define ILL_FILL_W 85
 
 // Kernel descriptor, sequencer to correlation array
 `define ILL_KD_INDEX 13:0

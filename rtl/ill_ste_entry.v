@@ -8,7 +8,7 @@ module ill_ste_entry #(
     input wire aclk,
     input wire aresetn,
     input wire start,
-    // The threshold, offset and tag pass every value, so their bits are not read.
+    // The threshold and tag pass every value, so their bits are not read.
     // verilator lint_off UNUSEDSIGNAL
     input wire [`ILL_JOB_W-1:0] job_data,
     // verilator lint_on UNUSEDSIGNAL
@@ -70,6 +70,7 @@ module ill_ste_entry #(
   wire [`ILL_GRID_N_W-1:0] grid_nx = job_data[`ILL_JOB_NX];
   wire [`ILL_LEVEL_W-1:0] levels = job_data[`ILL_JOB_LEVELS];
   wire [`ILL_STRAIN_WIN_W-1:0] strain_win = job_data[`ILL_JOB_STRAIN_WIN];
+  wire [`ILL_MEAN_W-1:0] mean_window = job_data[`ILL_JOB_MEAN];
 
   // Decimations pass every value, so those bits of the level words are not read.
   // verilator lint_off UNUSEDSIGNAL
@@ -96,6 +97,7 @@ module ill_ste_entry #(
   reg kernel_fail_reg;
   reg search_fail_reg;
   reg strain_fail_reg;
+  reg mean_fail_reg;
 
   // Stage 1: products, the frame span in two halves of the stride
   reg [SPAN_LOW_W-1:0] frame_span_low_reg;
@@ -124,6 +126,7 @@ module ill_ste_entry #(
 
   reg kernel_fail;
   reg search_fail;
+  reg mean_fail;
   reg [`ILL_ENTRY_W-1:0] code_next;
   integer level;
 
@@ -143,6 +146,18 @@ module ill_ste_entry #(
       level_search_fail = (search_axial > MAX_SA) || (search_lateral > MAX_SL);
     end
   endfunction
+
+  // Accept only the power-of-two windows of the bmode build
+  always @(*) begin
+    case (mean_window)
+      `ILL_MEAN_W'd16: mean_fail = 1'b0;
+      `ILL_MEAN_W'd32: mean_fail = 1'b0;
+      `ILL_MEAN_W'd64: mean_fail = 1'b0;
+      `ILL_MEAN_W'd128: mean_fail = 1'b0;
+      `ILL_MEAN_W'd256: mean_fail = 1'b0;
+      default: mean_fail = (BMODE != 0);
+    endcase
+  end
 
   // Check only the used levels
   always @(*) begin
@@ -178,6 +193,7 @@ module ill_ste_entry #(
       kernel_fail_reg <= kernel_fail;
       search_fail_reg <= search_fail;
       strain_fail_reg <= (strain_win < MIN_STRAIN_WIN);
+      mean_fail_reg <= mean_fail;
     end
   end
 
@@ -251,6 +267,8 @@ module ill_ste_entry #(
       code_next = `ILL_ENTRY_SEARCH;
     end else if (strain_fail_reg) begin
       code_next = `ILL_ENTRY_STRAIN;
+    end else if (mean_fail_reg) begin
+      code_next = `ILL_ENTRY_MEAN_WINDOW;
     end
   end
 

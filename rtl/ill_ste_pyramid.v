@@ -30,7 +30,6 @@ module ill_ste_pyramid #(
   localparam VECTOR_W = `ILL_BEAT_SAMPLES * `ILL_SAMPLE_W;
   localparam DLOG_W = `ILL_DLOG_W;
   localparam PITCH_W = `ILL_PITCH_W;
-  localparam OFFSET_W = `ILL_OFFSET_W;
   localparam ZEROS_W = 10;
   localparam MEMORY_W = 14;
   localparam STAGES = 3;
@@ -46,7 +45,6 @@ module ill_ste_pyramid #(
 
   // Launched fill
   reg [DLOG_W-1:0] path_dlog_reg;
-  reg [OFFSET_W-1:0] offset_reg;
 
   wire pending_search = pending_reg[`ILL_FILL_SEARCH];
   wire pending_half = pending_reg[`ILL_FILL_HALF];
@@ -56,7 +54,9 @@ module ill_ste_pyramid #(
   wire [ZEROS_W-1:0] pending_zeros_before = pending_reg[`ILL_FILL_ZEROS_BEFORE];
   wire [MEMORY_W-1:0] pending_memory_samples = pending_reg[`ILL_FILL_MEM_SAMPLES];
   wire [ZEROS_W-1:0] pending_zeros_after = pending_reg[`ILL_FILL_ZEROS_AFTER];
-  wire [OFFSET_W-1:0] pending_offset = pending_reg[`ILL_FILL_OFFSET];
+  wire [`ILL_MEAN_LOG_W-1:0] pending_mean_log = pending_reg[`ILL_FILL_MEAN_LOG];
+  wire [`ILL_MEAN_HEAD_W-1:0] pending_mean_head = pending_reg[`ILL_FILL_MEAN_HEAD];
+  wire [MEMORY_W-1:0] pending_mean_fetch = pending_reg[`ILL_FILL_MEAN_FETCH];
 
   // Writer queue
   wire info_ready;
@@ -72,6 +72,13 @@ module ill_ste_pyramid #(
   wire chunk_last;
   wire chunk_line_done;
   wire insert_busy;
+  wire mean_busy;
+
+  // Chunks into zero insertion
+  wire insert_chunk_valid;
+  wire insert_chunk_ready;
+  wire [VECTOR_W-1:0] insert_chunk_data;
+  wire insert_line_done;
 
   // Vector streams: index 0 is the zero-inserted line, index k the output
   // of stage k
@@ -84,7 +91,7 @@ module ill_ste_pyramid #(
   // decimation takes its own path to the writer. A level uses one
   // decimation, so this waits once per level.
   wire same_path = (pending_dlog == path_dlog_reg) || !info_valid;
-  wire launch = pending_valid_reg && !insert_busy && info_ready && same_path;
+  wire launch = pending_valid_reg && !insert_busy && !mean_busy && info_ready && same_path;
   wire take_desc = s_fill_desc_valid && !pending_valid_reg;
 
   // Hold one descriptor until it can launch
@@ -104,18 +111,12 @@ module ill_ste_pyramid #(
     end
   end
 
-  // Select the path and offset of the launched fill
+  // Select the path of the launched fill
   always @(posedge aclk) begin
     if (!aresetn || job_flush) begin
       path_dlog_reg <= {DLOG_W{1'b0}};
     end else if (launch) begin
       path_dlog_reg <= pending_dlog;
-    end
-  end
-
-  always @(posedge aclk) begin
-    if (launch) begin
-      offset_reg <= pending_offset;
     end
   end
 
@@ -136,7 +137,7 @@ module ill_ste_pyramid #(
       .count(info_count)
   );
 
-  // Unpack and convert the samples
+  // Unpack the samples
   ill_ste_pyramid_unpack #(
       .BMODE(BMODE)
   ) u_unpack (
@@ -147,13 +148,56 @@ module ill_ste_pyramid #(
       .s_sample_ready(s_sample_ready),
       .s_sample_data(s_sample_data),
       .s_sample_last(s_sample_last),
-      .offset(offset_reg),
       .m_chunk_valid(chunk_valid),
       .m_chunk_ready(chunk_ready),
       .m_chunk_data(chunk_data),
       .m_chunk_last(chunk_last),
       .chunk_line_done(chunk_line_done)
   );
+
+  // Remove the local mean of envelope lines
+  generate
+    if (BMODE) begin : g_mean
+      ill_ste_pyramid_mean #(
+          .MEMORY_W(MEMORY_W)
+      ) u_mean (
+          .clk(aclk),
+          .aresetn(aresetn),
+          .flush(job_flush),
+          .start(launch),
+          .start_lines(pending_lines),
+          .start_log(pending_mean_log),
+          .start_head(pending_mean_head),
+          .start_fetch_samples(pending_mean_fetch),
+          .start_memory_samples(pending_memory_samples),
+          .busy(mean_busy),
+          .s_chunk_valid(chunk_valid),
+          .s_chunk_ready(chunk_ready),
+          .s_chunk_data(chunk_data),
+          .chunk_line_done(chunk_line_done),
+          .m_chunk_valid(insert_chunk_valid),
+          .m_chunk_ready(insert_chunk_ready),
+          .m_chunk_data(insert_chunk_data)
+      );
+
+      // The mean stage counts the fetched chunks of a line itself.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_line_done = insert_line_done;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+    end else begin : g_plain
+      assign mean_busy = 1'b0;
+      assign insert_chunk_valid = chunk_valid;
+      assign chunk_ready = insert_chunk_ready;
+      assign insert_chunk_data = chunk_data;
+      assign chunk_line_done = insert_line_done;
+
+      // The rf build takes its samples as they are.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_mean = (|pending_mean_log) || (|pending_mean_head) || (|pending_mean_fetch);
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   // Insert the zeros around each line
   ill_ste_pyramid_insert #(
@@ -170,10 +214,10 @@ module ill_ste_pyramid #(
       .start_zeros_after(pending_zeros_after),
       .start_gap(pending_dlog != {DLOG_W{1'b0}}),
       .busy(insert_busy),
-      .s_chunk_valid(chunk_valid),
-      .s_chunk_ready(chunk_ready),
-      .s_chunk_data(chunk_data),
-      .chunk_line_done(chunk_line_done),
+      .s_chunk_valid(insert_chunk_valid),
+      .s_chunk_ready(insert_chunk_ready),
+      .s_chunk_data(insert_chunk_data),
+      .chunk_line_done(insert_line_done),
       .m_valid(vector_valid[0]),
       .m_last(vector_last[0]),
       .m_fill_last(vector_fill_last[0]),

@@ -12,7 +12,6 @@ module ill_ste_pyramid_unpack #(
     output wire s_sample_ready,
     input wire [`ILL_AXI_DATA_W-1:0] s_sample_data,
     input wire s_sample_last,
-    input wire [`ILL_OFFSET_W-1:0] offset,
     output wire m_chunk_valid,
     input wire m_chunk_ready,
     output wire [`ILL_BEAT_SAMPLES*`ILL_SAMPLE_W-1:0] m_chunk_data,
@@ -29,9 +28,6 @@ module ill_ste_pyramid_unpack #(
   localparam BUFFER_DEPTH = 2;
   localparam COUNT_W = $clog2(BUFFER_DEPTH + 1);
 
-  // An envelope byte becomes (e - offset) * 128
-  localparam ENVELOPE_SHIFT = 7;
-  localparam DIFF_W = BYTE_W + 1;
 
   wire buffer_ready;
   wire head_valid;
@@ -77,20 +73,20 @@ module ill_ste_pyramid_unpack #(
 
       assign head_pop = take && (upper_reg || chunk_line_done);
 
-      // Convert the envelope bytes
+      // Widen the envelope bytes for the mean stage
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-        wire [DIFF_W-1:0] difference = {1'b0, bytes[lane*BYTE_W+:BYTE_W]} - {1'b0, offset};
-        assign m_chunk_data[lane*SAMPLE_W+:SAMPLE_W] = {difference, {ENVELOPE_SHIFT{1'b0}}};
+        assign m_chunk_data[lane*SAMPLE_W+:SAMPLE_W] = {
+          {(SAMPLE_W - BYTE_W) {1'b0}}, bytes[lane*BYTE_W+:BYTE_W]
+        };
       end
 
     end else begin : g_rf
       assign head_pop = take;
       assign m_chunk_data = head_data;
 
-      // The rf build has no envelope offset, and a line's final beat is
-      // always whole chunks.
+      // A line's final beat in the rf build is always whole chunks.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_inputs = chunk_line_done || (|offset);
+      wire unused_inputs = chunk_line_done;
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate

@@ -116,7 +116,7 @@ module ill_ste_regs #(
   reg format_reg;
   reg [`ILL_STRAIN_WIN_W-1:0] strain_win_reg;
   reg [`ILL_NCC_W-1:0] threshold_reg;
-  reg [`ILL_OFFSET_W-1:0] offset_reg;
+  reg [`ILL_MEAN_W-1:0] mean_window_reg;
   reg [`ILL_TAG_W-1:0] tag_reg;
   reg [`ILL_KA_W-1:0] level_ka_reg[0:LEVELS-1];
   reg [`ILL_KL_W-1:0] level_kl_reg[0:LEVELS-1];
@@ -255,7 +255,7 @@ module ill_ste_regs #(
       format_reg <= 1'b0;
       strain_win_reg <= {`ILL_STRAIN_WIN_W{1'b0}};
       threshold_reg <= {`ILL_NCC_W{1'b0}};
-      offset_reg <= {`ILL_OFFSET_W{1'b0}};
+      mean_window_reg <= {`ILL_MEAN_W{1'b0}};
       tag_reg <= {`ILL_TAG_W{1'b0}};
       for (level = 0; level < LEVELS; level = level + 1) begin
         level_ka_reg[level]   <= {`ILL_KA_W{1'b0}};
@@ -295,7 +295,7 @@ module ill_ste_regs #(
           strain_win_reg <= write_data_reg[`ILL_STRAIN_WIN];
           threshold_reg  <= write_data_reg[`ILL_STRAIN_THRESHOLD];
         end
-        `ILL_REG_BMODE_OFFSET: offset_reg <= write_data_reg[`ILL_OFFSET_W-1:0];
+        `ILL_REG_BMODE_MEAN: mean_window_reg <= write_data_reg[`ILL_MEAN_WINDOW];
         `ILL_REG_RESULT_LO: result_reg[DATA_W-1:0] <= write_data_reg;
         `ILL_REG_RESULT_HI: result_reg[`ILL_ADDR_W-1:DATA_W] <= write_data_reg[ADDR_HI_W-1:0];
         `ILL_REG_TAG: tag_reg <= write_data_reg[`ILL_TAG_W-1:0];
@@ -420,7 +420,7 @@ module ill_ste_regs #(
     job_word[`ILL_JOB_LEVELS] = levels_reg;
     job_word[`ILL_JOB_STRAIN_WIN] = strain_win_reg;
     job_word[`ILL_JOB_THRESHOLD] = threshold_reg;
-    job_word[`ILL_JOB_OFFSET] = offset_reg;
+    job_word[`ILL_JOB_MEAN] = mean_window_reg;
     job_word[`ILL_JOB_TAG] = tag_reg;
     job_word[`ILL_JOB_LEVEL0] = level_word[0];
     job_word[`ILL_JOB_LEVEL1] = level_word[1];
@@ -451,6 +451,7 @@ module ill_ste_regs #(
       `ILL_REG_DONE_COUNT: read_data = done_count_reg;
       `ILL_REG_ERR_ADDR_LO: read_data = err_addr_reg[DATA_W-1:0];
       `ILL_REG_ERR_ADDR_HI: read_data[ADDR_HI_W-1:0] = err_addr_reg[`ILL_ADDR_W-1:DATA_W];
+      `ILL_REG_VERSION: read_data = `ILL_VERSION_VALUE;
       `ILL_REG_JOB_CYCLES: read_data = job_cycles;
       `ILL_REG_BUSY_CYCLES: read_data = busy_cycles;
       `ILL_REG_LEVEL0_CYCLES: read_data = level0_cycles;
@@ -485,7 +486,7 @@ module ill_ste_regs #(
         read_data[`ILL_STRAIN_WIN] = strain_win_reg;
         read_data[`ILL_STRAIN_THRESHOLD] = threshold_reg;
       end
-      `ILL_REG_BMODE_OFFSET: read_data[`ILL_OFFSET_W-1:0] = offset_reg;
+      `ILL_REG_BMODE_MEAN: read_data[`ILL_MEAN_WINDOW] = mean_window_reg;
       `ILL_REG_RESULT_LO: read_data = result_reg[DATA_W-1:0];
       `ILL_REG_RESULT_HI: read_data[ADDR_HI_W-1:0] = result_reg[`ILL_ADDR_W-1:DATA_W];
       `ILL_REG_TAG: read_data[`ILL_TAG_W-1:0] = tag_reg;

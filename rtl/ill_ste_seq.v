@@ -84,7 +84,7 @@ module ill_ste_seq #(
   wire [`ILL_GRID_STEP_X_W-1:0] step_x;
   wire [`ILL_GRID_N_W-1:0] count_z;
   wire [`ILL_GRID_N_W-1:0] count_x;
-  wire [`ILL_OFFSET_W-1:0] bmode_offset;
+  wire [`ILL_MEAN_W-1:0] mean_window;
   wire level_start;
   wire first_level;
   wire read_select;
@@ -150,7 +150,7 @@ module ill_ste_seq #(
       .step_x(step_x),
       .count_z(count_z),
       .count_x(count_x),
-      .bmode_offset(bmode_offset),
+      .mean_window(mean_window),
       .level_start(level_start),
       .first_level(first_level),
       .read_select(read_select),
@@ -377,7 +377,7 @@ module ill_ste_seq #(
       .stride(stride),
       .frame_samples(frame_samples),
       .level_dlog(level_dlog),
-      .bmode_offset(bmode_offset),
+      .mean_window(mean_window),
       .s_tile_valid(tile_valid),
       .s_tile_ready(tile_ready),
       .s_tile_count(tile_count),

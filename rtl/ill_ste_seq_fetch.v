@@ -16,7 +16,7 @@ module ill_ste_seq_fetch #(
     input wire [`ILL_STRIDE_W-1:0] stride,
     input wire [`ILL_SAMPLES_W-1:0] frame_samples,
     input wire [`ILL_DLOG_W-1:0] level_dlog,
-    input wire [`ILL_OFFSET_W-1:0] bmode_offset,
+    input wire [`ILL_MEAN_W-1:0] mean_window,
 
     // Closed tiles
     input wire s_tile_valid,
@@ -77,9 +77,14 @@ module ill_ste_seq_fetch #(
   localparam RECT_W = ZU + PW + XU + XU;
   localparam TILE_W = COUNT_W + 2 * RECT_W;
 
-  // Descriptor arithmetic settles in this many cycles
+  localparam MEAN_W = `ILL_MEAN_W;
+  localparam MEAN_LOG_W = `ILL_MEAN_LOG_W;
+  localparam MEAN_HEAD_W = `ILL_MEAN_HEAD_W;
+
+  // Descriptor arithmetic settles in this many cycles. The bmode build
+  // takes one more for the mean window's widening.
   localparam CALC_W = 3;
-  localparam [CALC_W-1:0] CALC_CYCLES = 3'd5;
+  localparam [CALC_W-1:0] CALC_CYCLES = BMODE ? 3'd6 : 3'd5;
 
   // States
   localparam STATE_W = 3;
@@ -317,13 +322,93 @@ module ill_ste_seq_fetch #(
     bytes_reg <= mem_reg << SAMPLE_SHIFT;
   end
 
+  // Widen the fetch by half the mean window on each side
+  wire [`ILL_ADDR_W-1:0] fetch_addr;
+  wire [POS_W-1:0] fetch_bytes;
+  wire [POS_W-1:0] fetch_samples;
+  wire [POS_W-1:0] mean_head;
+  wire [MEAN_LOG_W-1:0] mean_log;
+
+  generate
+    if (BMODE) begin : g_mean
+      reg [MEAN_LOG_W-1:0] log_reg;
+      reg signed [POS_W-1:0] wide_first_reg;
+      reg [POS_W-1:0] head_reg;
+      reg [POS_W-1:0] fetch_first_reg;
+      reg signed [POS_W-1:0] wide_end_reg;
+      reg [`ILL_ADDR_W-1:0] row_addr3_reg;
+      reg [POS_W-1:0] head2_reg;
+      reg [POS_W-1:0] fetch_first2_reg;
+      reg [POS_W-1:0] fetch_end_reg;
+      reg [`ILL_ADDR_W-1:0] fetch_addr_reg;
+      reg [POS_W-1:0] head3_reg;
+      reg [POS_W-1:0] fetch_samples_reg;
+      reg [`ILL_ADDR_W-1:0] fetch_addr2_reg;
+      reg [POS_W-1:0] head4_reg;
+
+      wire [POS_W-1:0] half = {{(POS_W - MEAN_W + 1) {1'b0}}, mean_window[MEAN_W-1:1]};
+
+      // Encode the window's power of two, legal by the entry check
+      always @(posedge aclk) begin
+        case (mean_window)
+          `ILL_MEAN_W'd16: log_reg <= 4'd4;
+          `ILL_MEAN_W'd32: log_reg <= 4'd5;
+          `ILL_MEAN_W'd64: log_reg <= 4'd6;
+          `ILL_MEAN_W'd128: log_reg <= 4'd7;
+          default: log_reg <= 4'd8;
+        endcase
+      end
+
+      always @(posedge aclk) begin
+        wide_first_reg <= $signed(first_reg) - $signed(half);
+        head_reg <= (first_reg < half) ? half - first_reg : {POS_W{1'b0}};
+
+        fetch_first_reg <= (wide_first_reg < 0) ? {POS_W{1'b0}} : wide_first_reg;
+        wide_end_reg <= mem_end_reg + half;
+        row_addr3_reg <= row_addr2_reg;
+        head2_reg <= head_reg;
+
+        fetch_first2_reg <= fetch_first_reg;
+        fetch_end_reg <= (wide_end_reg > $signed(samples_full)) ? samples_full : wide_end_reg;
+        fetch_addr_reg <= row_addr3_reg + {{(`ILL_ADDR_W - POS_W) {1'b0}}, fetch_first_reg};
+        head3_reg <= head2_reg;
+
+        fetch_samples_reg <= fetch_end_reg - fetch_first2_reg;
+        fetch_addr2_reg <= fetch_addr_reg;
+        head4_reg <= head3_reg;
+      end
+
+      assign fetch_addr = fetch_addr2_reg;
+      assign fetch_bytes = fetch_samples_reg;
+      assign fetch_samples = fetch_samples_reg;
+      assign mean_head = head4_reg;
+      assign mean_log = log_reg;
+
+    end else begin : g_plain
+      assign fetch_addr = addr2_reg;
+      assign fetch_bytes = bytes_reg;
+      assign fetch_samples = {POS_W{1'b0}};
+      assign mean_head = {POS_W{1'b0}};
+      assign mean_log = {MEAN_LOG_W{1'b0}};
+
+      // The rf build takes its samples as they are.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_mean = |mean_window;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
   // The counts fit their fields for every legal job, so the high bits of
   // the working values are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [POS_W-1:0] mem_full = mem2_reg;
   wire [POS_W-1:0] after_full = after2_reg;
   wire [POS_W-1:0] before_full = before4_reg;
-  wire [POS_W-1:0] bytes_full = bytes_reg;
+  wire [POS_W-1:0] bytes_full = fetch_bytes;
+  wire [POS_W-1:0] fetch_full = fetch_samples;
+  wire [POS_W-1:0] head_full = mean_head;
+  wire [`ILL_ADDR_W-1:0] unused_addr = addr2_reg;
+  wire [POS_W-1:0] unused_bytes = bytes_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Present the read and fill descriptors
@@ -349,7 +434,7 @@ module ill_ste_seq_fetch #(
 
   always @(posedge aclk) begin
     if (load_desc) begin
-      rd_data_reg[`ILL_RDD_ADDR] <= addr2_reg;
+      rd_data_reg[`ILL_RDD_ADDR] <= fetch_addr;
       rd_data_reg[`ILL_RDD_STRIDE] <= stride;
       rd_data_reg[`ILL_RDD_BYTES] <= bytes_full[BYTES_W-1:0];
       rd_data_reg[`ILL_RDD_LINES] <= rect_lines;
@@ -361,7 +446,9 @@ module ill_ste_seq_fetch #(
       fill_data_reg[`ILL_FILL_ZEROS_BEFORE] <= before_full[ZEROS_W-1:0];
       fill_data_reg[`ILL_FILL_MEM_SAMPLES] <= mem_full[MEM_W-1:0];
       fill_data_reg[`ILL_FILL_ZEROS_AFTER] <= after_full[ZEROS_W-1:0];
-      fill_data_reg[`ILL_FILL_OFFSET] <= bmode_offset;
+      fill_data_reg[`ILL_FILL_MEAN_LOG] <= mean_log;
+      fill_data_reg[`ILL_FILL_MEAN_HEAD] <= head_full[MEAN_HEAD_W-1:0];
+      fill_data_reg[`ILL_FILL_MEAN_FETCH] <= fetch_full[MEM_W-1:0];
     end
   end
 

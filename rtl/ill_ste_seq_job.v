@@ -60,7 +60,7 @@ module ill_ste_seq_job (
     output wire [`ILL_GRID_STEP_X_W-1:0] step_x,
     output wire [`ILL_GRID_N_W-1:0] count_z,
     output wire [`ILL_GRID_N_W-1:0] count_x,
-    output wire [`ILL_OFFSET_W-1:0] bmode_offset,
+    output wire [`ILL_MEAN_W-1:0] mean_window,
 
     // Level parameters
     output wire level_start,
@@ -424,7 +424,7 @@ module ill_ste_seq_job (
   assign step_x = job_reg[`ILL_JOB_STEP_X];
   assign count_z = job_reg[`ILL_JOB_NZ];
   assign count_x = job_reg[`ILL_JOB_NX];
-  assign bmode_offset = job_reg[`ILL_JOB_OFFSET];
+  assign mean_window = job_reg[`ILL_JOB_MEAN];
 
   assign level_start = level_start_reg;
   assign first_level = (level_reg == {`ILL_LEVEL_W{1'b0}});

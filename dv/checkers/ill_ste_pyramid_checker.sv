@@ -29,7 +29,11 @@ module ill_ste_pyramid_checker #(
     input logic writer_last,
     input logic writer_fill_queued,
     input logic [`ILL_PITCH_W:0] writer_vector,
-    input logic [`ILL_PITCH_W-1:0] writer_pitch
+    input logic [`ILL_PITCH_W-1:0] writer_pitch,
+    input logic launch,
+    input logic mean_busy,
+    input logic insert_chunk_valid,
+    input logic [`ILL_BEAT_SAMPLES*`ILL_SAMPLE_W-1:0] insert_chunk_data
 );
 
   localparam int STAGES = 3;
@@ -51,6 +55,17 @@ module ill_ste_pyramid_checker #(
   assign line_length = int'(s_fill_desc_data[`ILL_FILL_ZEROS_BEFORE])
       + int'(s_fill_desc_data[`ILL_FILL_MEM_SAMPLES]) + int'(s_fill_desc_data[`ILL_FILL_ZEROS_AFTER]);
   assign decimation = 1 << dlog;
+
+  // Mean window fields of the offered descriptor
+  int mean_log;
+  int mean_head;
+  int mean_fetch;
+  int memory_samples;
+
+  assign mean_log = int'(s_fill_desc_data[`ILL_FILL_MEAN_LOG]);
+  assign mean_head = int'(s_fill_desc_data[`ILL_FILL_MEAN_HEAD]);
+  assign mean_fetch = int'(s_fill_desc_data[`ILL_FILL_MEAN_FETCH]);
+  assign memory_samples = int'(s_fill_desc_data[`ILL_FILL_MEM_SAMPLES]);
   assign desc_take = s_fill_desc_valid && s_fill_desc_ready;
   assign chunk_take = chunk_valid && chunk_ready;
 
@@ -98,7 +113,41 @@ module ill_ste_pyramid_checker #(
     line_end_is_final_chunk :
     assert property (chunk_take && chunk_last |-> chunk_line_done)
     else $error("%m: DMA line ended before the descriptor's samples");
+
+    no_mean_fields :
+    assert property (desc_take |-> (mean_log == 0) && (mean_head == 0) && (mean_fetch == 0))
+    else $error("%m: rf fill carries mean window fields");
+  end else begin : g_bmode
+    // The fetch covers the filter's samples and at most half a window on
+    // each side, and the head copies fill what the frame start leaves out
+    mean_window_legal :
+    assert property (desc_take |-> (mean_log >= 4) && (mean_log <= 8))
+    else $error("%m: mean window 2^%0d", mean_log);
+
+    mean_fetch_extent :
+    assert property (desc_take |-> (mean_head <= (1 << (mean_log - 1))) && (mean_fetch >= memory_samples)
+        && (mean_head + mean_fetch <= memory_samples + (1 << mean_log)))
+    else $error("%m: fetch of %0d samples with %0d head copies for %0d filter samples at window 2^%0d",
+                mean_fetch, mean_head, memory_samples, mean_log);
+
+    // Every centred sample is within the documented range
+    for (genvar lane = 0; lane < `ILL_BEAT_SAMPLES; lane++) begin : g_lane
+      mean_result_range :
+      assert property (insert_chunk_valid |-> ($signed(insert_chunk_data[lane*`ILL_SAMPLE_W+:`ILL_SAMPLE_W]) >= -32640)
+          && ($signed(insert_chunk_data[lane*`ILL_SAMPLE_W+:`ILL_SAMPLE_W]) <= 32640))
+      else $error("%m: centred sample %0d out of range in lane %0d",
+                  $signed(insert_chunk_data[lane*`ILL_SAMPLE_W+:`ILL_SAMPLE_W]), lane);
+    end
   end
+
+  // A fill starts only on an idle mean stage
+  launch_mean_idle :
+  assert property (launch |-> !mean_busy)
+  else $error("%m: fill launched while the mean stage runs");
+
+  flush_idles_mean :
+  assert property (job_flush |=> !mean_busy)
+  else $error("%m: mean stage still running after flush");
 
   // Each stage is idle in the cycle after a line, when it flushes its tail
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
@@ -128,5 +177,76 @@ module ill_ste_pyramid_checker #(
   done_pulse :
   assert property (fill_done |=> !fill_done)
   else $error("%m: fill done held");
+
+endmodule
+
+// Pyramid filter mean stage checker
+
+module ill_ste_pyramid_mean_checker #(
+    parameter int QUEUE_DEPTH = 16
+) (
+    input logic clk,
+    input logic aresetn,
+    input logic flush,
+    input logic start,
+    input logic [`ILL_MEAN_LOG_W-1:0] start_log,
+    input logic [`ILL_MEAN_HEAD_W-1:0] start_head,
+    input logic busy,
+    input logic s_chunk_valid,
+    input logic s_chunk_ready,
+    input logic chunk_line_done,
+    input logic m_chunk_valid,
+    input logic m_chunk_ready,
+    input logic line_end,
+    input logic pop,
+    input logic [`ILL_SAMPLES_W-$clog2(`ILL_BEAT_SAMPLES):0] chunk_count,
+    input logic [`ILL_SAMPLES_W-$clog2(`ILL_BEAT_SAMPLES):0] chunks,
+    input logic [$clog2(QUEUE_DEPTH+1)-1:0] credits,
+    input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
+    input logic queue_push,
+    input logic queue_ready,
+    input logic [5:0] stage_main
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!aresetn);
+
+  // Start only when idle, with a legal window and head
+  start_idle :
+  assert property (start |-> !busy)
+  else $error("%m: mean stage started while running");
+
+  start_geometry :
+  assert property (start |-> (start_log >= 4) && (start_log <= 8) && (int'(start_head) <= (1 << (start_log - 1))))
+  else $error("%m: start with window 2^%0d and %0d head copies", start_log, start_head);
+
+  // Input handshake: ready only with a chunk to take
+  ready_with_valid :
+  assert property (s_chunk_ready |-> s_chunk_valid)
+  else $error("%m: chunk ready without a chunk");
+
+  line_done_taken :
+  assert property (chunk_line_done |-> s_chunk_valid && s_chunk_ready)
+  else $error("%m: line done without taking its final chunk");
+
+  // Every fetched chunk of a line is taken by the line's last vector
+  line_takes_all :
+  assert property (line_end |-> (int'(chunk_count) + int'(pop)) == int'(chunks))
+  else $error("%m: line ended after %0d of %0d chunks", int'(chunk_count) + int'(pop), chunks);
+
+  // Credits, results in flight and queued results always add up to the queue
+  credits_balance :
+  assert property (int'(credits) + int'(queue_count) + $countones(stage_main) == QUEUE_DEPTH)
+  else $error("%m: %0d credits, %0d queued, %0d in flight", credits, queue_count, $countones(stage_main));
+
+  queue_never_full :
+  assert property (queue_push |-> queue_ready)
+  else $error("%m: result pushed into a full queue");
+
+  output_ready_held :
+  assert property (m_chunk_valid && !m_chunk_ready && !flush |=> m_chunk_valid)
+  else $error("%m: result withdrawn before ready");
 
 endmodule

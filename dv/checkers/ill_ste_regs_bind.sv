@@ -1,6 +1,8 @@
 // Checker bind for the register block
 
-bind ill_ste_regs ill_ste_regs_checker u_regs_checker (
+bind ill_ste_regs ill_ste_regs_checker #(
+    .BMODE(BMODE)
+) u_regs_checker (
     .aclk(aclk),
     .aresetn(aresetn),
     .s_axil_awvalid(s_axil_awvalid),
@@ -12,6 +14,7 @@ bind ill_ste_regs ill_ste_regs_checker u_regs_checker (
     .s_axil_bready(s_axil_bready),
     .s_axil_arvalid(s_axil_arvalid),
     .s_axil_arready(s_axil_arready),
+    .s_axil_araddr(s_axil_araddr),
     .s_axil_rdata(s_axil_rdata),
     .s_axil_rresp(s_axil_rresp),
     .s_axil_rvalid(s_axil_rvalid),

@@ -2,7 +2,9 @@
 
 `include "ill_ste_defs.vh"
 
-module ill_ste_regs_checker (
+module ill_ste_regs_checker #(
+    parameter int BMODE = 0
+) (
     input logic aclk,
     input logic aresetn,
     input logic s_axil_awvalid,
@@ -14,6 +16,7 @@ module ill_ste_regs_checker (
     input logic s_axil_bready,
     input logic s_axil_arvalid,
     input logic s_axil_arready,
+    input logic [`ILL_AXIL_ADDR_W-1:0] s_axil_araddr,
     input logic [`ILL_AXIL_DATA_W-1:0] s_axil_rdata,
     input logic [1:0] s_axil_rresp,
     input logic s_axil_rvalid,
@@ -127,8 +130,38 @@ module ill_ste_regs_checker (
   else $error("%m: entry check did not hold the write response");
 
   check_reports :
-  assert property (@(posedge aclk) disable iff (!aresetn) entry_done |-> (checking && (entry_code <= `ILL_ENTRY_STRAIN)))
+  assert property (@(posedge aclk) disable iff (!aresetn) entry_done |-> (checking && (entry_code <= `ILL_ENTRY_MEAN_WINDOW)))
   else $error("%m: entry check ended with code %0d outside a check", $sampled(entry_code));
+
+  mean_rule_bmode_only :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      (entry_done && (entry_code == `ILL_ENTRY_MEAN_WINDOW)) |-> (BMODE != 0))
+  else $error("%m: rf build rejected a job for its mean window");
+
+  // A queued bmode job has a power-of-two mean window from 16 to 256
+  queued_mean_legal :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      (m_job_valid && (BMODE != 0)) |-> (m_job_data[`ILL_JOB_MEAN] inside {9'd16, 9'd32, 9'd64, 9'd128, 9'd256}))
+  else $error("%m: queued job with mean window %0d", $sampled(m_job_data[`ILL_JOB_MEAN]));
+
+  // The identity registers read their constants
+  logic [`ILL_AXIL_ADDR_W-1:0] read_addr_reg;
+
+  always_ff @(posedge aclk) begin
+    if (s_axil_arvalid && s_axil_arready) begin
+      read_addr_reg <= s_axil_araddr;
+    end
+  end
+
+  version_constant :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      (s_axil_rvalid && (read_addr_reg[`ILL_AXIL_ADDR_W-1:2] == `ILL_REG_VERSION >> 2)) |-> (s_axil_rdata == `ILL_VERSION_VALUE))
+  else $error("%m: VERSION reads %h", $sampled(s_axil_rdata));
+
+  id_constant :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      (s_axil_rvalid && (read_addr_reg[`ILL_AXIL_ADDR_W-1:2] == `ILL_REG_ID >> 2)) |-> (s_axil_rdata == `ILL_ID_VALUE))
+  else $error("%m: ID reads %h", $sampled(s_axil_rdata));
 
   queued_only_when_accepted :
   assert property (@(posedge aclk) disable iff (!aresetn) queue_push |-> (entry_done && (entry_code == `ILL_ENTRY_OK)))
