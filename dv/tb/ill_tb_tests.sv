@@ -336,7 +336,7 @@ package ill_tb_env_pkg;
       job.format = BMODE;
       job.window = 5;
       job.threshold = 9830;
-      job.offset = BMODE ? 16 : 0;
+      job.mean_window = 64;
       job.tag = next_tag;
       next_tag = (next_tag + 1) & 16'hFFFF;
       for (int n = 0; n < MAX_LEVELS; n++) begin
@@ -965,7 +965,7 @@ package ill_tb_env_pkg;
 
       job.window = pick(3, 31);
       job.threshold = ($urandom_range(0, 3) == 0) ? int'($urandom_range(0, 65535)) - 32768 : pick(0, 24000);
-      job.offset = BMODE ? pick(0, 80) : pick(0, 255);
+      job.mean_window = BMODE ? 16 << pick(0, 4) : pick(0, 511);
       place_frames(job, ($urandom_range(0, 1) == 0) ? 0 : pick(1, 100), 0);
       return job;
     endfunction
@@ -1010,9 +1010,9 @@ package ill_tb_env_pkg;
                       12'h128, 12'h12C, 12'h130, 12'h134, 12'h138, 12'h140, 12'h144, 12'h150, 12'h154, 12'h160,
                       12'h164};
       job_masks = '{32'hFFFF_FFFF, 32'hFF, 32'hFFFF_FFFF, 32'hFF, 32'h00FF_FFFF, 32'h03FF_3FFF, 32'h01FF_3FFF,
-                    32'h01FF_3FFF, 32'h01FF_01FF, 32'h103, 32'hFFFF_001F, 32'hFF, 32'hFFFF_FFFF, 32'hFF, 32'hFFFF,
+                    32'h01FF_3FFF, 32'h01FF_01FF, 32'h103, 32'hFFFF_001F, 32'h1FF, 32'hFFFF_FFFF, 32'hFF, 32'hFFFF,
                     32'h030F_01FF, 32'h000F_007F, 32'h030F_01FF, 32'h000F_007F, 32'h030F_01FF, 32'h000F_007F};
-      unlisted = '{12'h02C, 12'h044, 12'h0FC, 12'h13C, 12'h148, 12'h14C, 12'h168, 12'h1FC, 12'h200, 12'h800,
+      unlisted = '{12'h044, 12'h048, 12'h0FC, 12'h13C, 12'h148, 12'h14C, 12'h168, 12'h1FC, 12'h200, 12'h800,
                    12'hFFC};
 
       // Reset values, counters included
@@ -1293,8 +1293,8 @@ package ill_tb_env_pkg;
             set_level(job, 2, 0, 15, 3, 127, 15);
             code = -2; name = "junk in unused levels";
           end
-          37: begin job.window = 31; job.threshold = -32768; job.offset = 255; job.tag = 16'hFFFF; code = -2;
-            name = "W 31, extreme threshold, offset and tag"; end
+          37: begin job.window = 31; job.threshold = -32768; job.mean_window = BMODE ? 256 : 511; job.tag = 16'hFFFF; code = -2;
+            name = "W 31, extreme threshold, mean window and tag"; end
           38: begin job.result = ADDRESS_TOP - 8 * longint'(job.nz * job.nx); code = -2; name = "records end at 2^40"; end
           39: begin job.frame_b = ADDRESS_TOP - longint'((job.lines - 1) * job.stride + job.samples * SAMPLE_BYTES);
             code = -2; name = "frame B ends at 2^40"; end
@@ -1631,7 +1631,6 @@ package ill_tb_env_pkg;
       job_ctx first;
 
       job = speckle_job(320, 12, 500, 0);
-      job.offset = 0;
       void'(ste_mem_fill_pattern(PATTERN_ZERO_SAMPLES, 0, BMODE, job.frame_a, job.stride, job.samples, job.lines, 0,
                                  96, 80));
       void'(ste_mem_fill_pattern(PATTERN_ZERO_LINES, 0, BMODE, job.frame_a, job.stride, job.samples, job.lines, 0, 5,
@@ -1642,7 +1641,6 @@ package ill_tb_env_pkg;
       jobs.push_back(job);
 
       job = speckle_job(320, 12, 500, 0);
-      job.offset = 0;
       void'(ste_mem_fill_pattern(PATTERN_ZERO_SAMPLES, 0, BMODE, job.frame_b, job.stride, job.samples, job.lines, 0,
                                  0, 60));
       set_level(job, 0, 16, 3, 0, 32, 2);
@@ -1651,7 +1649,6 @@ package ill_tb_env_pkg;
       jobs.push_back(job);
 
       job = speckle_job(256, 8, 0, 0);
-      job.offset = 0;
       void'(ste_mem_fill_pattern(PATTERN_ZERO_LINES, 0, BMODE, job.frame_b, job.stride, job.samples, job.lines, 0, 0,
                                  4));
       set_level(job, 0, 24, 1, 0, 8, 4);
@@ -1689,7 +1686,6 @@ package ill_tb_env_pkg;
       job = default_job();
       job.samples = 256;
       job.lines = 8;
-      job.offset = 0;
       place_frames(job, 0, 0);
       void'(ste_mem_fill_pattern(PATTERN_CONSTANT, 0, BMODE, job.frame_a, job.stride, job.samples, job.lines,
                                  BMODE ? 100 : 1000, 0, 0));
@@ -1705,7 +1701,6 @@ package ill_tb_env_pkg;
       job = default_job();
       job.samples = 256;
       job.lines = 8;
-      job.offset = 0;
       place_frames(job, 0, 0);
       for (int x = 0; x < job.lines; x++) begin
         for (int z = 0; z < job.samples; z++) begin
