@@ -32,22 +32,16 @@ module ill_ste_peak_best #(
   localparam PAYLOAD_W = 2 * `ILL_ACC_W;
   localparam CAND_LEGAL = PAYLOAD_W + EXP_E_W + MANT_W + EXP_Q_W + MANT_W + `ILL_LAG_L_W + `ILL_LAG_A_W + CLASS_W;
 
-  // Groups arrive at least as far apart as the comparator is deep, so the
-  // next group always reads the registered best and needs no bypass.
-  reg [CAND_W-1:0] best_reg;
+  // Groups arrive at least as far apart as the comparator is deep, and its
+  // winner holds between groups, so the next group meets the settled best
+  // straight from the comparator's output register.
   wire best_valid;
   wire [CAND_W-1:0] best_w;
 
   // A kernel's first group meets no earlier best
   wire [CAND_W-1:0] best_x = {
-    best_reg[CAND_W-1:CAND_LEGAL+1], best_reg[CAND_LEGAL] && !s_group_tag[TAG_GROUP_FIRST], best_reg[CAND_LEGAL-1:0]
+    best_w[CAND_W-1:CAND_LEGAL+1], best_w[CAND_LEGAL] && !s_group_tag[TAG_GROUP_FIRST], best_w[CAND_LEGAL-1:0]
   };
-
-  always @(posedge clk) begin
-    if (advance && best_valid) begin
-      best_reg <= best_w;
-    end
-  end
 
   ill_ste_peak_cmp #(
       .MANT_W(MANT_W),

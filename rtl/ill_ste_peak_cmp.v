@@ -56,8 +56,6 @@ module ill_ste_peak_cmp #(
   localparam PRODUCT_W = 2 * MANT_W;
   localparam DIFF_W = EXP_Q_W + 3;
   localparam SUM_W = PRODUCT_W + 4;
-  localparam LOW_W = SUM_W / 2;
-  localparam HIGH_W = SUM_W - LOW_W;
 
   // Truncated mantissas keep each side within 2^-(MANT_W-4) of its exact
   // value, so a difference below 2^(MANT_W+6) of the aligned products may be
@@ -99,19 +97,20 @@ module ill_ste_peak_cmp #(
   reg p_negative_reg;
   reg p_y_first_reg;
 
-  // Difference stage
-  reg m_valid_reg;
-  reg [TAG_W-1:0] m_tag_reg;
-  reg [CAND_W-1:0] m_x_reg;
-  reg [CAND_W-1:0] m_y_reg;
-  reg [SUM_W-1:0] m_difference_reg;
-  reg m_decided_reg;
-  reg m_decided_y_wins_reg;
-  reg m_diff_far_reg;
-  reg m_diff_negative_reg;
-  reg m_exact_reg;
-  reg m_negative_reg;
-  reg m_y_first_reg;
+  // Carry-save stage
+  reg c_valid_reg;
+  reg [TAG_W-1:0] c_tag_reg;
+  reg [CAND_W-1:0] c_x_reg;
+  reg [CAND_W-1:0] c_y_reg;
+  reg [SUM_W-1:0] c_sum_reg;
+  reg [SUM_W-1:0] c_carry_reg;
+  reg c_decided_reg;
+  reg c_decided_y_wins_reg;
+  reg c_diff_far_reg;
+  reg c_diff_negative_reg;
+  reg c_exact_reg;
+  reg c_negative_reg;
+  reg c_y_first_reg;
 
   // Decision stage
   reg s_valid_reg;
@@ -252,28 +251,23 @@ module ill_ste_peak_cmp #(
     end
   end
 
-  // Subtract the aligned products in carry-save form, then add the two rows
-  // in halves with the upper half formed for both carries
+  // Subtract the aligned products in carry-save form
   wire [2*SUM_W-1:0] save_all = reduce(difference_rows(p_parts_x_reg, p_parts_y_reg));
-  wire [SUM_W-1:0] row_sum = save_all[0+:SUM_W];
-  wire [SUM_W-1:0] row_carry = save_all[SUM_W+:SUM_W];
-  wire [LOW_W:0] low_sum = {1'b0, row_sum[LOW_W-1:0]} + {1'b0, row_carry[LOW_W-1:0]};
-  wire [HIGH_W-1:0] high_sum = row_sum[SUM_W-1:LOW_W] + row_carry[SUM_W-1:LOW_W];
-  wire [HIGH_W-1:0] high_sum_carry = row_sum[SUM_W-1:LOW_W] + row_carry[SUM_W-1:LOW_W] + 1'b1;
 
   always @(posedge clk) begin
     if (advance) begin
-      m_tag_reg <= p_tag_reg;
-      m_x_reg <= p_x_reg;
-      m_y_reg <= p_y_reg;
-      m_difference_reg <= {low_sum[LOW_W] ? high_sum_carry : high_sum, low_sum[LOW_W-1:0]};
-      m_decided_reg <= p_decided_reg;
-      m_decided_y_wins_reg <= p_decided_y_wins_reg;
-      m_diff_far_reg <= p_diff_far_reg;
-      m_diff_negative_reg <= p_diff_negative_reg;
-      m_exact_reg <= p_exact_reg;
-      m_negative_reg <= p_negative_reg;
-      m_y_first_reg <= p_y_first_reg;
+      c_tag_reg <= p_tag_reg;
+      c_x_reg <= p_x_reg;
+      c_y_reg <= p_y_reg;
+      c_sum_reg <= save_all[0+:SUM_W];
+      c_carry_reg <= save_all[SUM_W+:SUM_W];
+      c_decided_reg <= p_decided_reg;
+      c_decided_y_wins_reg <= p_decided_y_wins_reg;
+      c_diff_far_reg <= p_diff_far_reg;
+      c_diff_negative_reg <= p_diff_negative_reg;
+      c_exact_reg <= p_exact_reg;
+      c_negative_reg <= p_negative_reg;
+      c_y_first_reg <= p_y_first_reg;
     end
   end
 
@@ -281,32 +275,40 @@ module ill_ste_peak_cmp #(
   reg magnitude_y_greater;
   reg magnitude_equal;
   reg y_wins_next;
-  wire difference_negative = m_difference_reg[SUM_W-1];
+
+  // Add the two rows
+  wire [SUM_W-1:0] difference = c_sum_reg + c_carry_reg;
+  wire difference_negative = difference[SUM_W-1];
+
+  // Test the rows for a zero sum without their carries. The sum is zero
+  // exactly when each bit of sum ^ carry equals the OR of both rows one bit
+  // lower, which keeps the equality off the adder's carry chain.
+  wire difference_zero = ((c_sum_reg ^ c_carry_reg) == {c_sum_reg[SUM_W-2:0] | c_carry_reg[SUM_W-2:0], 1'b0});
 
   // Test the margin. Products of exact operands are exact, so their
   // difference decides even when it is small.
   always @(*) begin
     magnitude_equal = 1'b0;
-    if (m_diff_far_reg) begin
+    if (c_diff_far_reg) begin
       magnitude_decided   = 1'b1;
-      magnitude_y_greater = m_diff_negative_reg;
-    end else if (m_exact_reg) begin
+      magnitude_y_greater = c_diff_negative_reg;
+    end else if (c_exact_reg) begin
       magnitude_decided   = 1'b1;
       magnitude_y_greater = difference_negative;
-      magnitude_equal     = (m_difference_reg == {SUM_W{1'b0}});
+      magnitude_equal     = difference_zero;
     end else if (!difference_negative) begin
-      magnitude_decided   = |m_difference_reg[SUM_W-2:NEAR_BIT];
+      magnitude_decided   = |difference[SUM_W-2:NEAR_BIT];
       magnitude_y_greater = 1'b0;
     end else begin
-      magnitude_decided   = !(&m_difference_reg[SUM_W-2:NEAR_BIT]);
+      magnitude_decided   = !(&difference[SUM_W-2:NEAR_BIT]);
       magnitude_y_greater = 1'b1;
     end
-    if (m_decided_reg) begin
-      y_wins_next = m_decided_y_wins_reg;
+    if (c_decided_reg) begin
+      y_wins_next = c_decided_y_wins_reg;
     end else if (magnitude_equal) begin
-      y_wins_next = m_y_first_reg;
+      y_wins_next = c_y_first_reg;
     end else begin
-      y_wins_next = m_negative_reg ? !magnitude_y_greater : magnitude_y_greater;
+      y_wins_next = c_negative_reg ? !magnitude_y_greater : magnitude_y_greater;
     end
   end
 
@@ -316,12 +318,19 @@ module ill_ste_peak_cmp #(
   // Register the decision and its winner
   always @(posedge clk) begin
     if (advance) begin
-      s_tag_reg <= m_tag_reg;
-      s_x_reg <= m_x_reg;
-      s_y_reg <= m_y_reg;
-      s_w_reg <= y_wins_next ? m_y_reg : m_x_reg;
-      s_negative_reg <= m_negative_reg;
-      s_y_first_reg <= m_y_first_reg;
+      s_tag_reg <= c_tag_reg;
+      s_x_reg <= c_x_reg;
+      s_y_reg <= c_y_reg;
+      s_negative_reg <= c_negative_reg;
+      s_y_first_reg <= c_y_first_reg;
+    end
+  end
+
+  // Keep the last winner until the next valid pair, so that it can serve as
+  // the running best
+  always @(posedge clk) begin
+    if (advance && c_valid_reg) begin
+      s_w_reg <= y_wins_next ? c_y_reg : c_x_reg;
     end else if (resolve) begin
       s_w_reg <= resolve_y_wins ? s_y_reg : s_x_reg;
     end
@@ -331,14 +340,14 @@ module ill_ste_peak_cmp #(
   always @(posedge clk) begin
     if (!aresetn || flush) begin
       p_valid_reg <= 1'b0;
-      m_valid_reg <= 1'b0;
+      c_valid_reg <= 1'b0;
       s_valid_reg <= 1'b0;
       s_near_reg  <= 1'b0;
     end else if (advance) begin
       p_valid_reg <= in_valid;
-      m_valid_reg <= p_valid_reg;
-      s_valid_reg <= m_valid_reg;
-      s_near_reg  <= m_valid_reg && !m_decided_reg && !magnitude_decided;
+      c_valid_reg <= p_valid_reg;
+      s_valid_reg <= c_valid_reg;
+      s_near_reg  <= c_valid_reg && !c_decided_reg && !magnitude_decided;
     end else if (resolve) begin
       s_near_reg <= 1'b0;
     end

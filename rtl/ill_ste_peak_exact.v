@@ -20,9 +20,9 @@ module ill_ste_peak_exact #(
 
   // Both sides of |Cx|^2 Ey - |Cy|^2 Ex are formed from 16 by 8-bit partial
   // products, all of a pair at once, so a new pair can enter every cycle.
-  // Wide sums are reduced in carry-save form and added in short sections
-  // formed for both carries, because a full-width carry chain does not fit
-  // one cycle.
+  // Wide sums are reduced to two rows in one stage and added in the next,
+  // because synthesis builds the rows and the final carry network apart and
+  // both together miss the clock.
   localparam ACC_W = `ILL_ACC_W;
   localparam PAYLOAD_W = 2 * ACC_W;
   localparam LIMB_W = 16;
@@ -35,8 +35,6 @@ module ill_ste_peak_exact #(
   localparam SQUARE_PARTS = IN_LIMBS * IN_BYTES;
   localparam CROSS_PARTS = SQUARE_LIMBS * IN_BYTES;
   localparam DIFF_W = 150;
-  localparam SQUARE_SECTION = 32;
-  localparam DIFF_SECTION = 30;
   localparam NODE_SLOTS = 1 << NODE_W;
 
   // Issue stage
@@ -55,6 +53,14 @@ module ill_ste_peak_exact #(
   reg [SQUARE_PARTS*PART_W-1:0] sp_y_parts_reg;
   reg [ACC_W-1:0] sp_x_energy_reg;
   reg [ACC_W-1:0] sp_y_energy_reg;
+  reg sr_valid_reg;
+  reg [NODE_W-1:0] sr_node_reg;
+  reg [SQUARE_W-1:0] sr_x_sum_reg;
+  reg [SQUARE_W-1:0] sr_x_carry_reg;
+  reg [SQUARE_W-1:0] sr_y_sum_reg;
+  reg [SQUARE_W-1:0] sr_y_carry_reg;
+  reg [ACC_W-1:0] sr_x_energy_reg;
+  reg [ACC_W-1:0] sr_y_energy_reg;
   reg sq_valid_reg;
   reg [NODE_W-1:0] sq_node_reg;
   reg [SQUARE_W-1:0] sq_x_reg;
@@ -211,44 +217,6 @@ module ill_ste_peak_exact #(
     end
   endfunction
 
-  // Add two square rows in sections, each formed for both carries
-  function [SQUARE_W-1:0] square_add;
-    input [SQUARE_W-1:0] a;
-    input [SQUARE_W-1:0] b;
-    reg [SQUARE_SECTION:0] plain;
-    reg [SQUARE_SECTION:0] raised;
-    reg carry;
-    integer section;
-    begin
-      carry = 1'b0;
-      for (section = 0; section < SQUARE_W / SQUARE_SECTION; section = section + 1) begin
-        plain = {1'b0, a[section*SQUARE_SECTION+:SQUARE_SECTION]} + {1'b0, b[section*SQUARE_SECTION+:SQUARE_SECTION]};
-        raised = {1'b0, a[section*SQUARE_SECTION+:SQUARE_SECTION]} + {1'b0, b[section*SQUARE_SECTION+:SQUARE_SECTION]} + 1'b1;
-        square_add[section*SQUARE_SECTION+:SQUARE_SECTION] = carry ? raised[SQUARE_SECTION-1:0] : plain[SQUARE_SECTION-1:0];
-        carry = carry ? raised[SQUARE_SECTION] : plain[SQUARE_SECTION];
-      end
-    end
-  endfunction
-
-  // Add the two difference rows the same way
-  function [DIFF_W-1:0] diff_add;
-    input [DIFF_W-1:0] a;
-    input [DIFF_W-1:0] b;
-    reg [DIFF_SECTION:0] plain;
-    reg [DIFF_SECTION:0] raised;
-    reg carry;
-    integer section;
-    begin
-      carry = 1'b0;
-      for (section = 0; section < DIFF_W / DIFF_SECTION; section = section + 1) begin
-        plain = {1'b0, a[section*DIFF_SECTION+:DIFF_SECTION]} + {1'b0, b[section*DIFF_SECTION+:DIFF_SECTION]};
-        raised = {1'b0, a[section*DIFF_SECTION+:DIFF_SECTION]} + {1'b0, b[section*DIFF_SECTION+:DIFF_SECTION]} + 1'b1;
-        diff_add[section*DIFF_SECTION+:DIFF_SECTION] = carry ? raised[DIFF_SECTION-1:0] : plain[DIFF_SECTION-1:0];
-        carry = carry ? raised[DIFF_SECTION] : plain[DIFF_SECTION];
-      end
-    end
-  endfunction
-
   // Track the nodes in flight
   always @(posedge clk) begin
     if (!aresetn || flush) begin
@@ -263,6 +231,7 @@ module ill_ste_peak_exact #(
     if (!aresetn || flush) begin
       in_valid_reg  <= 1'b0;
       sp_valid_reg  <= 1'b0;
+      sr_valid_reg  <= 1'b0;
       sq_valid_reg  <= 1'b0;
       cp_valid_reg  <= 1'b0;
       cs_valid_reg  <= 1'b0;
@@ -270,7 +239,8 @@ module ill_ste_peak_exact #(
     end else begin
       in_valid_reg  <= issue;
       sp_valid_reg  <= in_valid_reg;
-      sq_valid_reg  <= sp_valid_reg;
+      sr_valid_reg  <= sp_valid_reg;
+      sq_valid_reg  <= sr_valid_reg;
       cp_valid_reg  <= sq_valid_reg;
       cs_valid_reg  <= cp_valid_reg;
       out_valid_reg <= cs_valid_reg;
@@ -299,16 +269,30 @@ module ill_ste_peak_exact #(
     end
   end
 
+  // Reduce each square to two rows
   wire [2*SQUARE_W-1:0] x_square_rows = square_reduce(square_rows(sp_x_parts_reg));
   wire [2*SQUARE_W-1:0] y_square_rows = square_reduce(square_rows(sp_y_parts_reg));
 
   always @(posedge clk) begin
     if (sp_valid_reg) begin
-      sq_node_reg <= sp_node_reg;
-      sq_x_reg <= square_add(x_square_rows[0+:SQUARE_W], x_square_rows[SQUARE_W+:SQUARE_W]);
-      sq_y_reg <= square_add(y_square_rows[0+:SQUARE_W], y_square_rows[SQUARE_W+:SQUARE_W]);
-      sq_x_energy_reg <= sp_x_energy_reg;
-      sq_y_energy_reg <= sp_y_energy_reg;
+      sr_node_reg <= sp_node_reg;
+      sr_x_sum_reg <= x_square_rows[0+:SQUARE_W];
+      sr_x_carry_reg <= x_square_rows[SQUARE_W+:SQUARE_W];
+      sr_y_sum_reg <= y_square_rows[0+:SQUARE_W];
+      sr_y_carry_reg <= y_square_rows[SQUARE_W+:SQUARE_W];
+      sr_x_energy_reg <= sp_x_energy_reg;
+      sr_y_energy_reg <= sp_y_energy_reg;
+    end
+  end
+
+  // Add the rows of each square
+  always @(posedge clk) begin
+    if (sr_valid_reg) begin
+      sq_node_reg <= sr_node_reg;
+      sq_x_reg <= sr_x_sum_reg + sr_x_carry_reg;
+      sq_y_reg <= sr_y_sum_reg + sr_y_carry_reg;
+      sq_x_energy_reg <= sr_x_energy_reg;
+      sq_y_energy_reg <= sr_y_energy_reg;
     end
   end
 
@@ -333,7 +317,7 @@ module ill_ste_peak_exact #(
   end
 
   // Read the sign of the difference
-  wire [DIFF_W-1:0] difference = diff_add(cs_sum_reg, cs_carry_reg);
+  wire [DIFF_W-1:0] difference = cs_sum_reg + cs_carry_reg;
 
   always @(posedge clk) begin
     if (cs_valid_reg) begin

@@ -23,8 +23,8 @@ module tb_peak;
 
   // Rates of the specification in cycles per lag: every comparison a near
   // tie on full groups and on one-lag groups, and no near tie at all
-  localparam real NEAR_FULL_LIMIT = 2.8;
-  localparam real NEAR_ONE_LIMIT = 17.0;
+  localparam real NEAR_FULL_LIMIT = 3.1;
+  localparam real NEAR_ONE_LIMIT = 18.0;
   localparam real FULL_RATE_LIMIT = (LANES == 16) ? 0.27 : 4.0 / LANES + 0.02;
 
   // Data scenarios of the reference
