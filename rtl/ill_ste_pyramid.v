@@ -74,6 +74,15 @@ module ill_ste_pyramid #(
   wire insert_busy;
   wire mean_busy;
 
+  // Zero insertion start, held behind the mean stage in the bmode build
+  wire insert_free;
+  wire insert_start;
+  wire [`ILL_LINES_W-1:0] insert_lines;
+  wire [ZEROS_W-1:0] insert_zeros_before;
+  wire [MEMORY_W-1:0] insert_memory_samples;
+  wire [ZEROS_W-1:0] insert_zeros_after;
+  wire insert_gap;
+
   // Chunks into zero insertion
   wire insert_chunk_valid;
   wire insert_chunk_ready;
@@ -91,7 +100,7 @@ module ill_ste_pyramid #(
   // decimation takes its own path to the writer. A level uses one
   // decimation, so this waits once per level.
   wire same_path = (pending_dlog == path_dlog_reg) || !info_valid;
-  wire launch = pending_valid_reg && !insert_busy && !mean_busy && info_ready && same_path;
+  wire launch = pending_valid_reg && insert_free && !mean_busy && info_ready && same_path;
   wire take_desc = s_fill_desc_valid && !pending_valid_reg;
 
   // Hold one descriptor until it can launch
@@ -158,6 +167,43 @@ module ill_ste_pyramid #(
   // Remove the local mean of envelope lines
   generate
     if (BMODE) begin : g_mean
+      reg insert_pending_reg;
+      reg [`ILL_LINES_W-1:0] insert_lines_reg;
+      reg [ZEROS_W-1:0] insert_zeros_before_reg;
+      reg [MEMORY_W-1:0] insert_memory_samples_reg;
+      reg [ZEROS_W-1:0] insert_zeros_after_reg;
+      reg insert_gap_reg;
+
+      // Hold the launched fill until zero insertion finishes the one before,
+      // so the mean stage starts its first line while the last drains.
+      always @(posedge aclk) begin
+        if (!aresetn || job_flush) begin
+          insert_pending_reg <= 1'b0;
+        end else if (launch) begin
+          insert_pending_reg <= 1'b1;
+        end else if (insert_start) begin
+          insert_pending_reg <= 1'b0;
+        end
+      end
+
+      always @(posedge aclk) begin
+        if (launch) begin
+          insert_lines_reg <= pending_lines;
+          insert_zeros_before_reg <= pending_zeros_before;
+          insert_memory_samples_reg <= pending_memory_samples;
+          insert_zeros_after_reg <= pending_zeros_after;
+          insert_gap_reg <= (pending_dlog != {DLOG_W{1'b0}});
+        end
+      end
+
+      assign insert_start = insert_pending_reg && !insert_busy;
+      assign insert_free = !insert_pending_reg || insert_start;
+      assign insert_lines = insert_lines_reg;
+      assign insert_zeros_before = insert_zeros_before_reg;
+      assign insert_memory_samples = insert_memory_samples_reg;
+      assign insert_zeros_after = insert_zeros_after_reg;
+      assign insert_gap = insert_gap_reg;
+
       ill_ste_pyramid_mean #(
           .MEMORY_W(MEMORY_W)
       ) u_mean (
@@ -186,6 +232,13 @@ module ill_ste_pyramid #(
       /* verilator lint_on UNUSEDSIGNAL */
 
     end else begin : g_plain
+      assign insert_start = launch;
+      assign insert_free = !insert_busy;
+      assign insert_lines = pending_lines;
+      assign insert_zeros_before = pending_zeros_before;
+      assign insert_memory_samples = pending_memory_samples;
+      assign insert_zeros_after = pending_zeros_after;
+      assign insert_gap = (pending_dlog != {DLOG_W{1'b0}});
       assign mean_busy = 1'b0;
       assign insert_chunk_valid = chunk_valid;
       assign chunk_ready = insert_chunk_ready;
@@ -207,12 +260,12 @@ module ill_ste_pyramid #(
       .clk(aclk),
       .aresetn(aresetn),
       .flush(job_flush),
-      .start(launch),
-      .start_lines(pending_lines),
-      .start_zeros_before(pending_zeros_before),
-      .start_memory_samples(pending_memory_samples),
-      .start_zeros_after(pending_zeros_after),
-      .start_gap(pending_dlog != {DLOG_W{1'b0}}),
+      .start(insert_start),
+      .start_lines(insert_lines),
+      .start_zeros_before(insert_zeros_before),
+      .start_memory_samples(insert_memory_samples),
+      .start_zeros_after(insert_zeros_after),
+      .start_gap(insert_gap),
       .busy(insert_busy),
       .s_chunk_valid(insert_chunk_valid),
       .s_chunk_ready(insert_chunk_ready),

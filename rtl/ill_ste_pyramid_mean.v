@@ -37,20 +37,25 @@ module ill_ste_pyramid_mean #(
   localparam LENGTH_W = MEMORY_W + 1;
   localparam INDEX_W = LENGTH_W - LANE_BITS;
   localparam HEAD_INDEX_W = HEAD_W - LANE_BITS;
+  localparam [LANES-1:0] ALL_LANES = {LANES{1'b1}};
 
   // Window sizes, in vectors of eight samples
   localparam MAX_LOG = 8;
   localparam DELAY_VECTORS = (1 << MAX_LOG) / LANES;
   localparam [LOG_W-1:0] LANE_LOG = LANE_BITS[LOG_W-1:0];
 
-  // Sums: a difference of two bytes, a prefix of eight, a window of 256
+  // Sum widths
   localparam DIFF_W = BYTE_W + 1;
   localparam QUAD_W = DIFF_W + 2;
   localparam PREFIX_W = DIFF_W + LANE_BITS;
   localparam SUM_W = BYTE_W + MAX_LOG;
-  localparam CENTRE_W = SUM_W + 1;
-  localparam LEVEL_W = CENTRE_W + 1;
+
+  // Output scaling
+  localparam MIN_LOG = 4;
   localparam SCALE_SHIFT = 7;
+  localparam SUM_RAISE = SCALE_SHIFT - MIN_LOG;
+  localparam RAISED_W = SUM_W + SUM_RAISE;
+  localparam [LOG_W-1:0] MIN_LOG_CODE = MIN_LOG[LOG_W-1:0];
 
   // Output queue, with a credit for every entry
   localparam QUEUE_DEPTH = 8;
@@ -84,8 +89,7 @@ module ill_ste_pyramid_mean #(
   reg [BYTES_W-1:0] x_reg;
   reg [BYTES_W-1:0] delay_reg[0:DELAY_VECTORS-1];
 
-  // Pipeline: differences, quad prefixes, full prefixes, window sums,
-  // centred levels
+  // Difference, prefix, sum and level stages
   reg diff_valid_reg;
   reg diff_first_reg;
   reg diff_main_reg;
@@ -107,7 +111,7 @@ module ill_ste_pyramid_mean #(
   reg [BYTES_W-1:0] sum_centre_reg;
   reg [LANES*SUM_W-1:0] sum_reg;
   reg level_valid_reg;
-  reg [LANES*LEVEL_W-1:0] level_reg;
+  reg [VECTOR_W-1:0] level_reg;
 
   wire [LENGTH_W-1:0] head_wide = {{(LENGTH_W - HEAD_W) {1'b0}}, start_head};
   wire [LENGTH_W-1:0] fetch_end = head_wide + {1'b0, start_fetch_samples};
@@ -136,13 +140,25 @@ module ill_ste_pyramid_mean #(
   wire fill_end = line_end && (lines_left_reg == {{(LINES_W - 1) {1'b0}}, 1'b1});
   wire queue_push = level_valid_reg;
   wire queue_ready;
-  wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  wire [CREDIT_W-1:0] queue_count;
   wire queue_pop = m_chunk_valid && m_chunk_ready;
 
   // Load the line geometry. The extended line holds the head copies of the
-  // first sample, the fetched samples and tail copies of the last.
+  // first sample, the fetched samples and tail copies of the last. A start
+  // can overlap the last vectors of the previous fill in the pipeline, which
+  // is safe because the window is a job setting.
   always @(posedge clk) begin
-    if (start) begin
+    if (!aresetn) begin
+      log_reg <= MIN_LOG_CODE;
+      head_index_reg <= {HEAD_INDEX_W{1'b0}};
+      head_lane_reg <= {LANE_BITS{1'b0}};
+      end_index_reg <= {INDEX_W{1'b0}};
+      end_lane_reg <= {LANE_BITS{1'b0}};
+      chunks_reg <= {INDEX_W{1'b0}};
+      final_chunk_reg <= {INDEX_W{1'b0}};
+      prologue_reg <= {INDEX_W{1'b0}};
+      final_vector_reg <= {INDEX_W{1'b0}};
+    end else if (start) begin
       log_reg <= start_log;
       head_index_reg <= start_head[HEAD_W-1:LANE_BITS];
       head_lane_reg <= start_head[LANE_BITS-1:0];
@@ -211,7 +227,6 @@ module ill_ste_pyramid_mean #(
   end
 
   // Lanes at or past the head, and lanes before the end of the fetch
-  localparam [LANES-1:0] ALL_LANES = {LANES{1'b1}};
   wire [LANES-1:0] head_lanes = ALL_LANES << head_lane_reg;
   wire [LANES-1:0] end_lanes = ~(ALL_LANES << end_lane_reg);
   wire [LANES-1:0] inside_head = before_head ? {LANES{1'b0}} : at_head ? head_lanes : ALL_LANES;
@@ -243,19 +258,30 @@ module ill_ste_pyramid_mean #(
   endgenerate
 
   always @(posedge clk) begin
-    if (!aresetn || flush) begin
-      x_valid_reg <= 1'b0;
-    end else begin
-      x_valid_reg <= advance;
-    end
-  end
-
-  always @(posedge clk) begin
     if (advance) begin
       x_reg <= extended;
       x_first_reg <= (vector_reg == {INDEX_W{1'b0}});
       x_main_reg <= in_main;
       last_reg <= extended[BYTES_W-1-:BYTE_W];
+    end
+  end
+
+  // Step the valid flags down the pipeline
+  always @(posedge clk) begin
+    if (!aresetn || flush) begin
+      x_valid_reg <= 1'b0;
+      diff_valid_reg <= 1'b0;
+      quad_valid_reg <= 1'b0;
+      prefix_valid_reg <= 1'b0;
+      sum_valid_reg <= 1'b0;
+      level_valid_reg <= 1'b0;
+    end else begin
+      x_valid_reg <= advance;
+      diff_valid_reg <= x_valid_reg;
+      quad_valid_reg <= diff_valid_reg;
+      prefix_valid_reg <= quad_valid_reg;
+      sum_valid_reg <= prefix_valid_reg && prefix_main_reg;
+      level_valid_reg <= sum_valid_reg;
     end
   end
 
@@ -298,25 +324,31 @@ module ill_ste_pyramid_mean #(
     endcase
   end
 
-  // Subtract the leaving vector from the entering one. The prologue of a
-  // line has no leaving vector.
-  wire [BYTES_W-1:0] leaving = x_main_reg ? window_back : {BYTES_W{1'b0}};
-
-  always @(posedge clk) begin
-    if (!aresetn || flush) begin
-      diff_valid_reg <= 1'b0;
-    end else begin
-      diff_valid_reg <= x_valid_reg;
-    end
-  end
-
+  // Carry the line flags and centre bytes beside the sums
   always @(posedge clk) begin
     if (x_valid_reg) begin
       diff_first_reg  <= x_first_reg;
       diff_main_reg   <= x_main_reg;
       diff_centre_reg <= centre;
     end
+    if (diff_valid_reg) begin
+      quad_first_reg  <= diff_first_reg;
+      quad_main_reg   <= diff_main_reg;
+      quad_centre_reg <= diff_centre_reg;
+    end
+    if (quad_valid_reg) begin
+      prefix_first_reg  <= quad_first_reg;
+      prefix_main_reg   <= quad_main_reg;
+      prefix_centre_reg <= quad_centre_reg;
+    end
+    if (prefix_valid_reg) begin
+      sum_centre_reg <= prefix_centre_reg;
+    end
   end
+
+  // Subtract the leaving vector from the entering one. The prologue of a
+  // line has no leaving vector.
+  wire [BYTES_W-1:0] leaving = x_main_reg ? window_back : {BYTES_W{1'b0}};
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_diff
@@ -344,22 +376,6 @@ module ill_ste_pyramid_mean #(
     end
   endfunction
 
-  always @(posedge clk) begin
-    if (!aresetn || flush) begin
-      quad_valid_reg <= 1'b0;
-    end else begin
-      quad_valid_reg <= diff_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (diff_valid_reg) begin
-      quad_first_reg  <= diff_first_reg;
-      quad_main_reg   <= diff_main_reg;
-      quad_centre_reg <= diff_centre_reg;
-    end
-  end
-
   genvar half;
   generate
     for (half = 0; half < 2; half = half + 1) begin : g_quad
@@ -382,22 +398,6 @@ module ill_ste_pyramid_mean #(
   endgenerate
 
   // Complete the prefixes: prefix t sums the differences of lanes below t
-  always @(posedge clk) begin
-    if (!aresetn || flush) begin
-      prefix_valid_reg <= 1'b0;
-    end else begin
-      prefix_valid_reg <= quad_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (quad_valid_reg) begin
-      prefix_first_reg  <= quad_first_reg;
-      prefix_main_reg   <= quad_main_reg;
-      prefix_centre_reg <= quad_centre_reg;
-    end
-  end
-
   wire [PREFIX_W-1:0] low_total = widen_quad(quad_reg[3*QUAD_W+:QUAD_W]);
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_prefix
@@ -447,20 +447,6 @@ module ill_ste_pyramid_mean #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!aresetn || flush) begin
-      sum_valid_reg <= 1'b0;
-    end else begin
-      sum_valid_reg <= prefix_valid_reg && prefix_main_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (prefix_valid_reg) begin
-      sum_centre_reg <= prefix_centre_reg;
-    end
-  end
-
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sum
       always @(posedge clk) begin
@@ -472,45 +458,27 @@ module ill_ste_pyramid_mean #(
     end
   endgenerate
 
-  // Remove the mean: M e - S, with the rounding of the largest window
-  // folded in as one before the final halving
-  wire round_half = (log_reg == MAX_LOG[LOG_W-1:0]);
-
-  always @(posedge clk) begin
-    if (!aresetn || flush) begin
-      level_valid_reg <= 1'b0;
-    end else begin
-      level_valid_reg <= sum_valid_reg;
-    end
-  end
+  // Remove the mean as 128 e - S 2^(7 - m). For the largest window this is
+  // 128 e - floor(S / 2), which is the half-up rounding of the definition.
+  wire [LOG_W-1:0] sum_shift = log_reg - MIN_LOG_CODE;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_level
-      wire [LEVEL_W-1:0] scaled_centre = {{(LEVEL_W - BYTE_W) {1'b0}}, sum_centre_reg[lane*BYTE_W+:BYTE_W]} << log_reg;
-      wire [LEVEL_W-1:0] sum_wide = {{(LEVEL_W - SUM_W) {1'b0}}, sum_reg[lane*SUM_W+:SUM_W]};
+      wire [SAMPLE_W-1:0] scaled_centre = {
+        1'b0, sum_centre_reg[lane*BYTE_W+:BYTE_W], {SCALE_SHIFT{1'b0}}
+      };
+      wire [RAISED_W-1:0] raised_sum = {sum_reg[lane*SUM_W+:SUM_W], {SUM_RAISE{1'b0}}} >> sum_shift;
 
       always @(posedge clk) begin
         if (sum_valid_reg) begin
-          level_reg[lane*LEVEL_W+:LEVEL_W] <= scaled_centre - sum_wide + {{(LEVEL_W - 1) {1'b0}}, round_half};
+          level_reg[lane*SAMPLE_W+:SAMPLE_W] <= scaled_centre - raised_sum[SAMPLE_W-1:0];
         end
       end
-    end
-  endgenerate
 
-  // Scale to 16 bits: times 2^(7 - m), or halved for the largest window
-  wire [VECTOR_W-1:0] result;
-  localparam UP_W = 3;
-  wire [UP_W-1:0] up_shift = SCALE_SHIFT[UP_W-1:0] - log_reg[UP_W-1:0];
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_scale
-      wire signed [ LEVEL_W-1:0] level = level_reg[lane*LEVEL_W+:LEVEL_W];
-      wire signed [SAMPLE_W-1:0] raised = level[SAMPLE_W-1:0] <<< up_shift;
-
-      // The halved level fits 16 bits, so its sign copies are dropped.
+      // The raised sum is at most 32,640, so its top bits are always zero.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [ LEVEL_W-1:0] halved = level >>> 1;
+      wire unused_raised = |raised_sum[RAISED_W-1:SAMPLE_W];
       /* verilator lint_on UNUSEDSIGNAL */
-      assign result[lane*SAMPLE_W+:SAMPLE_W] = round_half ? halved[SAMPLE_W-1:0] : raised;
     end
   endgenerate
 
@@ -523,7 +491,7 @@ module ill_ste_pyramid_mean #(
       .flush(flush),
       .s_valid(queue_push),
       .s_ready(queue_ready),
-      .s_data(result),
+      .s_data(level_reg),
       .m_valid(m_chunk_valid),
       .m_ready(m_chunk_ready),
       .m_data(m_chunk_data),

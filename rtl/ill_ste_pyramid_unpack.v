@@ -28,7 +28,6 @@ module ill_ste_pyramid_unpack #(
   localparam BUFFER_DEPTH = 2;
   localparam COUNT_W = $clog2(BUFFER_DEPTH + 1);
 
-
   wire buffer_ready;
   wire head_valid;
   wire head_pop;

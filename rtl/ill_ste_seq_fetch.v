@@ -77,14 +77,14 @@ module ill_ste_seq_fetch #(
   localparam RECT_W = ZU + PW + XU + XU;
   localparam TILE_W = COUNT_W + 2 * RECT_W;
 
+  // Mean window fields
   localparam MEAN_W = `ILL_MEAN_W;
   localparam MEAN_LOG_W = `ILL_MEAN_LOG_W;
   localparam MEAN_HEAD_W = `ILL_MEAN_HEAD_W;
 
-  // Descriptor arithmetic settles in this many cycles. The bmode build
-  // takes one more for the mean window's widening.
+  // Descriptor arithmetic settles in this many cycles
   localparam CALC_W = 3;
-  localparam [CALC_W-1:0] CALC_CYCLES = BMODE ? 3'd6 : 3'd5;
+  localparam [CALC_W-1:0] CALC_CYCLES = 3'd5;
 
   // States
   localparam STATE_W = 3;
@@ -280,6 +280,10 @@ module ill_ste_seq_fetch #(
   reg [`ILL_ADDR_W-1:0] addr2_reg;
   reg [POS_W-1:0] bytes_reg;
 
+  // Fetched span: the filter's samples, widened in the bmode build
+  wire [POS_W-1:0] fetch_first;
+  wire [POS_W-1:0] fetch_count;
+
   // The line offset is formed in two halves of the stride and added with the base
   wire [`ILL_ADDR_W-1:0] line_offset_low = {
     {(`ILL_ADDR_W - LINE_LOW_W) {1'b0}}, line_offset_low_reg
@@ -308,7 +312,7 @@ module ill_ste_seq_fetch #(
     before2_reg <= before_reg;
     mem_end_reg <= (end_reg > $signed(samples_full)) ? samples_full : end_reg;
     row_addr2_reg <= row_addr_reg;
-    first_bytes_reg <= {{(`ILL_ADDR_W - POS_W) {1'b0}}, first_reg} << SAMPLE_SHIFT;
+    first_bytes_reg <= {{(`ILL_ADDR_W - POS_W) {1'b0}}, fetch_first} << SAMPLE_SHIFT;
 
     mem_reg <= mem_end_reg - first2_reg;
     after_reg <= end2_reg - mem_end_reg;
@@ -319,34 +323,30 @@ module ill_ste_seq_fetch #(
     after2_reg <= after_reg;
     before4_reg <= before3_reg;
     addr2_reg <= addr_reg;
-    bytes_reg <= mem_reg << SAMPLE_SHIFT;
+    bytes_reg <= fetch_count << SAMPLE_SHIFT;
   end
 
-  // Widen the fetch by half the mean window on each side
-  wire [`ILL_ADDR_W-1:0] fetch_addr;
-  wire [POS_W-1:0] fetch_bytes;
-  wire [POS_W-1:0] fetch_samples;
-  wire [POS_W-1:0] mean_head;
+  // Widen the fetch by half the mean window on each side, within the frame
   wire [MEAN_LOG_W-1:0] mean_log;
+  wire [MEAN_HEAD_W-1:0] mean_head;
+  wire [MEM_W-1:0] mean_fetch;
 
   generate
     if (BMODE) begin : g_mean
       reg [MEAN_LOG_W-1:0] log_reg;
-      reg signed [POS_W-1:0] wide_first_reg;
-      reg [POS_W-1:0] head_reg;
       reg [POS_W-1:0] fetch_first_reg;
-      reg signed [POS_W-1:0] wide_end_reg;
-      reg [`ILL_ADDR_W-1:0] row_addr3_reg;
-      reg [POS_W-1:0] head2_reg;
+      reg [MEAN_HEAD_W-1:0] head_reg;
       reg [POS_W-1:0] fetch_first2_reg;
       reg [POS_W-1:0] fetch_end_reg;
-      reg [`ILL_ADDR_W-1:0] fetch_addr_reg;
-      reg [POS_W-1:0] head3_reg;
-      reg [POS_W-1:0] fetch_samples_reg;
-      reg [`ILL_ADDR_W-1:0] fetch_addr2_reg;
-      reg [POS_W-1:0] head4_reg;
+      reg [MEAN_HEAD_W-1:0] head2_reg;
+      reg [POS_W-1:0] fetch_count_reg;
+      reg [MEAN_HEAD_W-1:0] head3_reg;
 
-      wire [POS_W-1:0] half = {{(POS_W - MEAN_W + 1) {1'b0}}, mean_window[MEAN_W-1:1]};
+      wire [MEAN_HEAD_W-1:0] half = mean_window[MEAN_W-1:1];
+      wire signed [POS_W-1:0] half_full = {{(POS_W - MEAN_HEAD_W) {1'b0}}, half};
+      wire signed [POS_W-1:0] wide_start = start_reg - half_full;
+      wire signed [POS_W-1:0] wide_end = end_reg + half_full;
+      wire [MEAN_HEAD_W-1:0] head = half - first_reg[MEAN_HEAD_W-1:0];
 
       // Encode the window's power of two, legal by the entry check
       always @(posedge aclk) begin
@@ -360,36 +360,30 @@ module ill_ste_seq_fetch #(
       end
 
       always @(posedge aclk) begin
-        wide_first_reg <= $signed(first_reg) - $signed(half);
-        head_reg <= (first_reg < half) ? half - first_reg : {POS_W{1'b0}};
-
-        fetch_first_reg <= (wide_first_reg < 0) ? {POS_W{1'b0}} : wide_first_reg;
-        wide_end_reg <= mem_end_reg + half;
-        row_addr3_reg <= row_addr2_reg;
-        head2_reg <= head_reg;
+        fetch_first_reg <= (wide_start < 0) ? {POS_W{1'b0}} : wide_start;
 
         fetch_first2_reg <= fetch_first_reg;
-        fetch_end_reg <= (wide_end_reg > $signed(samples_full)) ? samples_full : wide_end_reg;
-        fetch_addr_reg <= row_addr3_reg + {{(`ILL_ADDR_W - POS_W) {1'b0}}, fetch_first_reg};
-        head3_reg <= head2_reg;
+        fetch_end_reg <= (wide_end > $signed(samples_full)) ? samples_full : wide_end;
+        head_reg <= (first_reg < half_full) ? head : {MEAN_HEAD_W{1'b0}};
 
-        fetch_samples_reg <= fetch_end_reg - fetch_first2_reg;
-        fetch_addr2_reg <= fetch_addr_reg;
-        head4_reg <= head3_reg;
+        fetch_count_reg <= fetch_end_reg - fetch_first2_reg;
+        head2_reg <= head_reg;
+
+        head3_reg <= head2_reg;
       end
 
-      assign fetch_addr = fetch_addr2_reg;
-      assign fetch_bytes = fetch_samples_reg;
-      assign fetch_samples = fetch_samples_reg;
-      assign mean_head = head4_reg;
+      assign fetch_first = fetch_first_reg;
+      assign fetch_count = fetch_count_reg;
       assign mean_log = log_reg;
+      assign mean_head = head3_reg;
+      assign mean_fetch = bytes_reg[MEM_W-1:0];
 
     end else begin : g_plain
-      assign fetch_addr = addr2_reg;
-      assign fetch_bytes = bytes_reg;
-      assign fetch_samples = {POS_W{1'b0}};
-      assign mean_head = {POS_W{1'b0}};
+      assign fetch_first = first_reg;
+      assign fetch_count = mem_reg;
       assign mean_log = {MEAN_LOG_W{1'b0}};
+      assign mean_head = {MEAN_HEAD_W{1'b0}};
+      assign mean_fetch = {MEM_W{1'b0}};
 
       // The rf build takes its samples as they are.
       /* verilator lint_off UNUSEDSIGNAL */
@@ -404,11 +398,7 @@ module ill_ste_seq_fetch #(
   wire [POS_W-1:0] mem_full = mem2_reg;
   wire [POS_W-1:0] after_full = after2_reg;
   wire [POS_W-1:0] before_full = before4_reg;
-  wire [POS_W-1:0] bytes_full = fetch_bytes;
-  wire [POS_W-1:0] fetch_full = fetch_samples;
-  wire [POS_W-1:0] head_full = mean_head;
-  wire [`ILL_ADDR_W-1:0] unused_addr = addr2_reg;
-  wire [POS_W-1:0] unused_bytes = bytes_reg;
+  wire [POS_W-1:0] bytes_full = bytes_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Present the read and fill descriptors
@@ -434,7 +424,7 @@ module ill_ste_seq_fetch #(
 
   always @(posedge aclk) begin
     if (load_desc) begin
-      rd_data_reg[`ILL_RDD_ADDR] <= fetch_addr;
+      rd_data_reg[`ILL_RDD_ADDR] <= addr2_reg;
       rd_data_reg[`ILL_RDD_STRIDE] <= stride;
       rd_data_reg[`ILL_RDD_BYTES] <= bytes_full[BYTES_W-1:0];
       rd_data_reg[`ILL_RDD_LINES] <= rect_lines;
@@ -447,8 +437,8 @@ module ill_ste_seq_fetch #(
       fill_data_reg[`ILL_FILL_MEM_SAMPLES] <= mem_full[MEM_W-1:0];
       fill_data_reg[`ILL_FILL_ZEROS_AFTER] <= after_full[ZEROS_W-1:0];
       fill_data_reg[`ILL_FILL_MEAN_LOG] <= mean_log;
-      fill_data_reg[`ILL_FILL_MEAN_HEAD] <= head_full[MEAN_HEAD_W-1:0];
-      fill_data_reg[`ILL_FILL_MEAN_FETCH] <= fetch_full[MEM_W-1:0];
+      fill_data_reg[`ILL_FILL_MEAN_HEAD] <= mean_head;
+      fill_data_reg[`ILL_FILL_MEAN_FETCH] <= mean_fetch;
     end
   end
 

@@ -44,28 +44,25 @@ module ill_ste_pyramid_checker #(
   int   dlog;
   int   lines;
   int   pitch;
+  int   memory_samples;
   int   line_length;
   int   decimation;
+  int   mean_log;
+  int   mean_head;
+  int   mean_fetch;
   logic desc_take;
   logic chunk_take;
 
   assign dlog = int'(s_fill_desc_data[`ILL_FILL_DLOG]);
   assign lines = int'(s_fill_desc_data[`ILL_FILL_LINES]);
   assign pitch = int'(s_fill_desc_data[`ILL_FILL_PITCH]);
-  assign line_length = int'(s_fill_desc_data[`ILL_FILL_ZEROS_BEFORE])
-      + int'(s_fill_desc_data[`ILL_FILL_MEM_SAMPLES]) + int'(s_fill_desc_data[`ILL_FILL_ZEROS_AFTER]);
+  assign memory_samples = int'(s_fill_desc_data[`ILL_FILL_MEM_SAMPLES]);
+  assign line_length = int'(s_fill_desc_data[`ILL_FILL_ZEROS_BEFORE]) + memory_samples
+      + int'(s_fill_desc_data[`ILL_FILL_ZEROS_AFTER]);
   assign decimation = 1 << dlog;
-
-  // Mean window fields of the offered descriptor
-  int mean_log;
-  int mean_head;
-  int mean_fetch;
-  int memory_samples;
-
   assign mean_log = int'(s_fill_desc_data[`ILL_FILL_MEAN_LOG]);
   assign mean_head = int'(s_fill_desc_data[`ILL_FILL_MEAN_HEAD]);
   assign mean_fetch = int'(s_fill_desc_data[`ILL_FILL_MEAN_FETCH]);
-  assign memory_samples = int'(s_fill_desc_data[`ILL_FILL_MEM_SAMPLES]);
   assign desc_take = s_fill_desc_valid && s_fill_desc_ready;
   assign chunk_take = chunk_valid && chunk_ready;
 
@@ -222,14 +219,50 @@ module ill_ste_pyramid_mean_checker #(
   assert property (start |-> (start_log >= 4) && (start_log <= 8) && (int'(start_head) <= (1 << (start_log - 1))))
   else $error("%m: start with window 2^%0d and %0d head copies", start_log, start_head);
 
+  // A start may overlap results still in flight, which read the window
+  logic [`ILL_MEAN_LOG_W-1:0] window_log_reg;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      window_log_reg <= start_log;
+    end
+  end
+
+  window_kept_in_flight :
+  assert property (start && (stage_main != '0) |-> start_log == window_log_reg)
+  else $error("%m: window changed from 2^%0d to 2^%0d under results in flight", $sampled(window_log_reg),
+              $sampled(start_log));
+
   // Input handshake: ready only with a chunk to take
   ready_with_valid :
   assert property (s_chunk_ready |-> s_chunk_valid)
   else $error("%m: chunk ready without a chunk");
 
+  ready_while_running :
+  assert property (s_chunk_ready |-> busy)
+  else $error("%m: chunk ready while idle");
+
+  pop_is_transfer :
+  assert property (pop == (s_chunk_valid && s_chunk_ready))
+  else $error("%m: chunk count step differs from the handshake");
+
   line_done_taken :
   assert property (chunk_line_done |-> s_chunk_valid && s_chunk_ready)
   else $error("%m: line done without taking its final chunk");
+
+  // Exactly the final fetched chunk of a line releases the rest of its beat
+  line_done_on_final_chunk :
+  assert property (chunk_line_done == (pop && (int'(chunk_count) + 1 == int'(chunks))))
+  else $error("%m: line done at chunk %0d of %0d", $sampled(chunk_count), $sampled(chunks));
+
+  chunk_count_in_range :
+  assert property (busy |-> chunk_count <= chunks)
+  else $error("%m: chunk %0d of %0d", $sampled(chunk_count), $sampled(chunks));
+
+  // The stage goes idle only at the end of a fill or on a flush
+  idle_after_fill :
+  assert property (busy && !line_end && !flush |=> busy)
+  else $error("%m: mean stage stopped inside a line");
 
   // Every fetched chunk of a line is taken by the line's last vector
   line_takes_all :
@@ -248,5 +281,10 @@ module ill_ste_pyramid_mean_checker #(
   output_ready_held :
   assert property (m_chunk_valid && !m_chunk_ready && !flush |=> m_chunk_valid)
   else $error("%m: result withdrawn before ready");
+
+  // A flush empties the stage and returns every credit
+  flush_empties :
+  assert property (flush |=> !busy && !m_chunk_valid && (int'(credits) == QUEUE_DEPTH) && (stage_main == '0))
+  else $error("%m: %0d credits and results %b in flight after flush", credits, stage_main);
 
 endmodule
