@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. A second review of the plan added three cases. Each row below gives the failing case found, its severity, the fix now in the design and the test or run that covers it. Tests named here are top-level tests in ``dv/tb/tests.list`` unless another testbench is named.
+The architecture was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. A second review of the plan added three cases (rows 11 to 13). The peak comparison path and the bmode input path were later changed, and the same kind of review of that change added rows 14 to 20. Each row below gives the failing case found, its severity, the fix now in the design and the test or run that covers it. Tests named here are top-level tests in ``dv/tb/tests.list`` unless another testbench is named.
 
 .. list-table::
    :header-rows: 1
@@ -77,3 +77,38 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - A tile's read and fill descriptors are issued only when its half is free, and the half is released only after its last read has returned.
      - ``shared_queue`` (memory model that serves reads and writes through one in-order queue)
+   * - 14
+     - On near-tie data (rf with a large constant level, or a nearly flat envelope) the exact comparison took about 20 cycles per pair, one pair at a time, and froze the search, up to about 180 cycles per group instead of about 5. The unpipelined 32-bit mantissa multiplies of the rounded comparison also missed 360 MHz.
+     - high
+     - The rounded comparison forms its products from 16 by 8-bit partial products in one stage, registers them as carry-save rows and subtracts them in the next. The exact path is a pipeline that takes a pair every cycle and answers in 7 cycles, shared by the reduction tree and the running best.
+     - ``near_ties``, the peak unit testbench (``dv/unit/peak``) with every comparison a near tie, and ``make synth``
+   * - 15
+     - At the reference coarse level a group arrives every 5 cycles. A group's winner nearly ties the running best when the next group arrives, and a near tie inside the tree blocks the next tree level the same way.
+     - high
+     - The tree stays in kernel and group order. A near tie in the tree holds its group, and one at the running best holds the next group, for the exact path's latency: 8 cycles, and one more for each further near tie settled in the same hold. The specification states the resulting worst-case rate.
+     - ``near_ties``, and the peak unit testbench with near-tie pairs in one group, across a group boundary and at the running best
+   * - 16
+     - A kernel with Ek = 0, or lags with C = 0, against a textured window puts a zero on both sides of every comparison, inside the rounding bound, so every comparison would take the exact path and run about 16 times slower.
+     - medium
+     - Each candidate carries an inexact bit. A comparison with a zero operand, or whose operands fit the mantissa, is settled by the rounded path and never takes the exact path.
+     - ``near_ties`` (zero-energy and zero-correlation jobs, with their cycles per lag), and the peak unit testbench, which fails such a kernel if it uses the exact path
+   * - 17
+     - With Sl = 0 and a lateral centre that moves an edge kernel's footprint off the frame, the legal rectangle is empty, so no group would reach the peak unit and no record would be formed.
+     - medium
+     - Already handled as in row 11: an empty kernel runs one group at zero displacement with every lag masked, which yields its Ek and exactly one result.
+     - ``outside_window``, and the array's and the peak unit's testbenches with empty kernels
+   * - 18
+     - With Sa = 0 and an 8 by 1 kernel, groups of one lag arrive every cycle at a running-best comparison that takes 4 cycles.
+     - low
+     - The peak unit admits at most one group per running-best loop time, whatever its lag count, and stalls the array otherwise.
+     - ``stall_small_groups`` with the group-count assertion of the array's checker, and the group-spacing assertion of the peak unit's checker (4- and 8-lane builds of the peak unit testbench)
+   * - 19
+     - In the bmode build with D = 1, a kernel of 256 x 15, a search of +/-64 x +/-8 and M = 256, counting the mean window's widening in the tile window needs 41 words by 31 lines, 1,271 words against 1,024 per half, so a legal job cannot be planned.
+     - medium
+     - The widening is fetch-only. The read takes M/2 more samples on each side where the frame has them, the pyramid filter forms every mean from the start of that wider segment and drops the widening before the tile writer, so tile windows and the planner's checks count level samples only.
+     - ``mean_window_largest`` (largest kernel and search at D = 1 with M = 256) and ``mean_window_tiles`` (tiles that meet at a segment edge), checked against the model
+   * - 20
+     - The bmode build correlated raw envelope levels with one global offset removed, which left every lag's NCC near 1, weakened the peak and made most comparisons near ties.
+     - high
+     - Each envelope line has its local mean over M samples removed before the decimators, with M a power of two from 16 to 256 and the line's end samples repeated past its ends.
+     - ``tracking_rtl`` and ``accuracy_rtl`` on the bmode build, and the model check of ``make test``. The bmode tracking target is still missed, as the README's known issues say
