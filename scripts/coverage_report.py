@@ -20,6 +20,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
 
 RTL_LISTS = ["rtl/ill_ste_rf.f", "rtl/ill_ste_bmode.f"]
+COVER_PLAN = "dv/checkers/ill_ste_cover.sv"
+COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property", re.M)
 TARGET = 90.0
 TIME_LIMIT = 1800
 BUILD_LIMIT = 1800
@@ -28,6 +30,7 @@ VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "--coverage-line", "--cov
                    "--x-initial", "unique", "--output-split", "3000", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
 EXCLUSION_LINE = re.compile(r"^(\S+?):(\d+(?:-\d+)?|/.+?/)\s+(\S.*)$")
+WAIVER_LINE = re.compile(r"^cover:(\w+)\s+(\S.*)$")
 BRANCH_KINDS = ("if", "else", "cond_then", "cond_else")
 
 
@@ -209,8 +212,8 @@ def run_all(args):
         log(f"{label:10s} {test['name']} seed {test['seed']}{defines_text(test['defines'])} {seconds:6.1f} s"
             f"{'  (known issue: ' + known + ')' if known else ''}")
         if passed and known:
-            log(f"{test['name']} seed {test['seed']}{defines_text(test['defines'])} passes under Verilator "
-                "although it is listed as a known issue")
+            log(f"{test['name']} seed {test['seed']}{defines_text(test['defines'])} passes under Verilator, "
+                "whose random stream for a seed differs from the simulator's, so the known issue is not repeated here")
         with lock:
             if passed:
                 outcome["data"].append(data)
@@ -330,13 +333,23 @@ def span_lines(span, line):
 
 
 def read_exclusions(path):
+    """Excluded RTL lines, and cover points allowed to stay unhit, each with its reason."""
     exclusions = []
+    waivers = {}
     if not os.path.exists(path):
         raise ReportError(f"{path} is missing")
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             text = text.strip()
             if not text or text.startswith("#"):
+                continue
+            if text.startswith("cover:"):
+                match = WAIVER_LINE.match(text)
+                if not match:
+                    raise ReportError(f"{path}:{number}: expected 'cover:name reason'")
+                if match.group(1) in waivers:
+                    raise ReportError(f"{path}:{number}: cover point {match.group(1)} waived twice")
+                waivers[match.group(1)] = match.group(2)
                 continue
             match = EXCLUSION_LINE.match(text)
             if not match:
@@ -356,7 +369,7 @@ def read_exclusions(path):
                 raise ReportError(f"{path}:{number}: {where} matches no line of {name}")
             exclusions.append({"file": name, "where": where, "reason": reason, "lines": lines,
                                "lines_removed": set(), "hit_lines": 0, "branches": 0, "hit_branches": 0})
-    return exclusions
+    return exclusions, waivers
 
 
 def ranges(numbers):
@@ -387,7 +400,7 @@ def rtl_files():
 
 def report(args, notes):
     points = read_points(os.path.join(args.build, "merged.dat"))
-    exclusions = read_exclusions(args.exclusions)
+    exclusions, waivers = read_exclusions(args.exclusions)
     excluded = collections.defaultdict(list)
     for exclusion in exclusions:
         for line in exclusion["lines"]:
@@ -479,20 +492,47 @@ def report(args, notes):
             print(f"    uncovered lines {ranges(lines)[:300]}")
             print(f"    lines with an untaken branch {ranges(arms)[:300]}")
 
-    # Cover points of the test plan and of the testbench
+    # Cover points of the test plan, each hit or waived with a reason
     covers.sort()
-    print(f"coverage: {len(covers)} cover points")
-    missed = 0
+    print(f"coverage: {len(covers)} cover points, {len(waivers)} waived in {args.exclusions}")
+    missed = []
+    hit = 0
+    counts = collections.defaultdict(int)
     for name, line, kind, count in covers:
         label = kind or f"line {line}"
-        print(f"  {'hit   ' if count else 'MISSED'} {os.path.basename(name)}:{line} {label} ({count})")
-        missed += int(count == 0)
+        counts[label] += count
+        if count:
+            hit += 1
+            state = "hit   "
+        elif label in waivers:
+            state = "WAIVED"
+        else:
+            state = "MISSED"
+            missed.append(label)
+        reason = f": {waivers[label]}" if label in waivers else ""
+        print(f"  {state} {os.path.basename(name)}:{line} {label} ({count}){reason}")
     if not covers:
         print("coverage: FAIL, no cover point was compiled")
+    for label in missed:
+        print(f"coverage: FAIL, cover point {label} is missed and not waived")
+    if not os.path.exists(COVER_PLAN):
+        raise ReportError(f"{COVER_PLAN} is missing")
+    with open(COVER_PLAN) as handle:
+        planned = COVER_LABEL.findall(handle.read())
+    if not planned:
+        raise ReportError(f"{COVER_PLAN} holds no labelled cover property")
+    absent = [label for label in planned if label not in counts]
+    for label in absent:
+        print(f"coverage: FAIL, cover point {label} of {COVER_PLAN} has no count in the merged data")
+    stale_waivers = [label for label in waivers if label not in counts or counts[label] > 0]
+    for label in stale_waivers:
+        state = "names no compiled cover point" if label not in counts else "is hit"
+        print(f"coverage: FAIL, the waiver of cover point {label} {state}")
 
-    ok = line_pct >= TARGET and branch_pct >= TARGET and not stale and bool(covers)
+    ok = (line_pct >= TARGET and branch_pct >= TARGET and not stale and bool(covers) and not missed
+          and not stale_waivers and not absent)
     print(f"coverage: RTL lines {line_pct:.1f}%, branches {branch_pct:.1f}%, target {TARGET:.0f}%; "
-          f"{len(covers) - missed} of {len(covers)} cover points hit")
+          f"{hit} of {len(covers)} cover points hit, {len(missed)} missed, {len(covers) - hit - len(missed)} waived")
     if line_pct < TARGET or branch_pct < TARGET:
         print("coverage: FAIL, below target")
     return ok

@@ -45,6 +45,7 @@ module ill_tb_axi_mem
   localparam int BEAT_BYTES = 16;
   localparam int BOUNDARY = 4096;
   localparam int W_BUFFER_BEATS = 32;
+  localparam int CASE_WAIT_CYCLES = 40000;
 
   typedef struct {
     longint unsigned addr;
@@ -77,7 +78,12 @@ module ill_tb_axi_mem
 
   // Shape, errors and log, shared with the tests
   ill_tb_mem_ctrl ctrl = mem_ctrl;
+
+  // Write data held for the error cases
   bit w_hold_for_error = 1'b0;
+  longint error_wait_since = 0;
+  bit open_write_hold = 1'b0;
+  longint open_write_hold_until = 0;
 
   read_burst_t read_queue[$];
   write_burst_t write_queue[$];
@@ -242,6 +248,8 @@ module ill_tb_axi_mem
     b_present = 1'b0;
     ctrl.error_seen = 1'b0;
     w_hold_for_error = 1'b0;
+    error_wait_since = 0;
+    open_write_hold = 1'b0;
     ctrl.write_stall_until = 0;
     m_axi_arready <= 1'b0;
     m_axi_awready <= 1'b0;
@@ -259,6 +267,9 @@ module ill_tb_axi_mem
     bit write_stalled;
     bit read_turn;
     bit write_turn;
+    bit error_waiting;
+    bit part_sent;
+    bit response_go;
 
     ctrl.cycle++;
     if (aresetn !== 1'b1) begin
@@ -401,6 +412,22 @@ module ill_tb_axi_mem
         write_buffer.push_back(beat);
       end
       pair_writes();
+      part_sent = (write_queue.size() > 0) && (write_queue[0].beat > 0);
+
+      // Hold the write data of a part-sent burst until a read burst has failed, so the read error meets it
+      if (ctrl.error_read_on_open_write && !open_write_hold && !ctrl.error_seen && part_sent) begin
+        open_write_hold = 1'b1;
+        open_write_hold_until = ctrl.cycle + CASE_WAIT_CYCLES;
+        $display("axi: cycle %0d: write data held with the burst at %h part-sent until a read burst fails", ctrl.cycle,
+                 write_queue[0].addr);
+      end
+      if (open_write_hold && ctrl.error_seen) open_write_hold = 1'b0;
+      if (open_write_hold && (ctrl.cycle > open_write_hold_until)) begin
+        $display("axi: cycle %0d: no read burst started in %0d cycles, write data released and no error given",
+                 ctrl.cycle, CASE_WAIT_CYCLES);
+        open_write_hold = 1'b0;
+        ctrl.error_read_on_open_write = 1'b0;
+      end
 
       // Outstanding writes are the bursts without their response
       if (ctrl.writes_outstanding != write_queue.size() + response_queue.size()) begin
@@ -434,19 +461,44 @@ module ill_tb_axi_mem
       end
       m_axi_rvalid <= r_present;
 
-      // Next write response, holding the write data while an error response waits
-      if (!b_present && (response_queue.size() > 0) && (response_queue[0].ready_cycle <= ctrl.cycle) &&
+      // With a write data hold armed, an error response waits until a later burst is part-sent and its next beat
+      // is presented and held. The hold then lasts error_w_hold cycles past the error.
+      error_waiting = 1'b0;
+      if ((ctrl.error_w_hold != 0) && !ctrl.error_seen) begin
+        foreach (response_queue[i]) error_waiting |= (response_queue[i].resp != RESP_OKAY);
+      end
+      if (error_waiting && part_sent && (error_wait_since == 0)) begin
+        w_hold_for_error = 1'b1;
+        error_wait_since = ctrl.cycle;
+        $display("axi: cycle %0d: write data held with the burst at %h part-sent, error response waiting", ctrl.cycle,
+                 write_queue[0].addr);
+      end
+      response_go = 1'b1;
+      if (error_waiting && (response_queue[0].resp != RESP_OKAY)) begin
+        response_go = w_hold_for_error && m_axi_wvalid && !m_axi_wready;
+        if ((error_wait_since != 0) && (ctrl.cycle > error_wait_since + CASE_WAIT_CYCLES)) begin
+          $display("axi: cycle %0d: no write beat presented in %0d cycles, error response given anyway", ctrl.cycle,
+                   CASE_WAIT_CYCLES);
+          response_go = 1'b1;
+          w_hold_for_error = 1'b0;
+        end
+      end
+
+      // Next write response
+      if (!b_present && response_go && (response_queue.size() > 0) && (response_queue[0].ready_cycle <= ctrl.cycle) &&
           chance(ctrl.b_valid_percent)) begin
         m_axi_bresp <= response_queue[0].resp;
         m_axi_bid <= 4'd0;
         b_present = 1'b1;
-        if ((response_queue[0].resp != RESP_OKAY) && (ctrl.error_w_hold != 0)) w_hold_for_error = 1'b1;
       end
       m_axi_bvalid <= b_present;
       if (w_hold_for_error && ctrl.error_seen && (ctrl.cycle > ctrl.error_cycle + longint'(ctrl.error_w_hold))) begin
         w_hold_for_error = 1'b0;
       end
-      if (w_hold_for_error && !ctrl.error_seen && !b_present) w_hold_for_error = 1'b0;
+      if (!error_waiting && !ctrl.error_seen) begin
+        w_hold_for_error = 1'b0;
+        error_wait_since = 0;
+      end
 
       // Open bursts, for tests that wait for traffic in flight
       ctrl.open_write_bursts = write_queue.size();
@@ -461,8 +513,8 @@ module ill_tb_axi_mem
       write_turn = !ctrl.shared_queue ||
           ((order_queue.size() > 0) && order_queue[0] && (write_queue.size() > 0) && (response_queue.size() == 0));
       if (m_axi_wvalid && !write_turn) ctrl.write_cycles_held++;
-      m_axi_wready <= !write_stalled && !w_hold_for_error && write_turn && (write_buffer.size() < W_BUFFER_BEATS) &&
-          chance(ctrl.w_ready_percent);
+      m_axi_wready <= !write_stalled && !w_hold_for_error && !open_write_hold && write_turn &&
+          (write_buffer.size() < W_BUFFER_BEATS) && chance(ctrl.w_ready_percent);
     end
   end
 

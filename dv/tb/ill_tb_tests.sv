@@ -155,18 +155,6 @@ package ill_tb_env_pkg;
       end
     endfunction
 
-    // A case the master cannot produce while it keeps one write burst in flight is noted, not failed
-    function void case_reached(input bit reached, input string name);
-      if (reached) begin
-        passed++;
-        $display("  case reached: %s", name);
-      end else if (mem.writes_outstanding_max <= 1) begin
-        $display("  note: case not reachable, the master never had two write bursts outstanding: %s", name);
-      end else begin
-        check(1'b0, {"case not reached: ", name});
-      end
-    endfunction
-
     // A stage of zero cycles gets the default budget
     function void set_stage(input string name, input longint cycles);
       stage = name;
@@ -626,7 +614,13 @@ package ill_tb_env_pkg;
         irq_seen |= irq_status;
         if (irq_status[3:0] != 0) reg_write(`ILL_REG_IRQ_STATUS, irq_status);
         collect_completions(halted);
-        if (halted) break;
+        if (halted) begin
+          // Read the causes again, because the abort can land after the first read
+          reg_read(`ILL_REG_IRQ_STATUS, irq_status);
+          irq_seen |= irq_status;
+          if (irq_status[3:0] != 0) reg_write(`ILL_REG_IRQ_STATUS, irq_status);
+          break;
+        end
       end
       check_finished();
       if (active.size() == 0) report_counters();
@@ -2182,6 +2176,7 @@ package ill_tb_env_pkg;
           bit found;
           run_peak_test(found);
           if (!found) run_bmode_test(found);
+          if (!found) run_error_test(found);
           if (!found) begin
             failed++;
             $error("unknown test '%s'", test_name);
