@@ -12,15 +12,20 @@ import sys
 TABLE = "dv/mutants.tsv"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
+# A waiver that names an equivalence proof is checked by running it on the mutated copy
+PROOF = re.compile(r"dv/formal/[\w.-]+\.eqy")
+PROOF_TIME_LIMIT = 3600
+
 # Units and the files whose lines may be drawn
 UNITS = {
     "regs": ["rtl/ill_ste_regs.v", "rtl/ill_ste_entry.v", "rtl/ill_ste_queue.v"],
     "dma": ["rtl/ill_ste_dma.v", "rtl/ill_ste_dma_rd.v", "rtl/ill_ste_dma_realign.v", "rtl/ill_ste_dma_wr.v"],
-    "pyramid": ["rtl/ill_ste_pyramid.v", "rtl/ill_ste_pyramid_unpack.v", "rtl/ill_ste_pyramid_insert.v",
-                "rtl/ill_ste_halfband.v", "rtl/ill_ste_pyramid_writer.v", "rtl/ill_ste_tilebuf.v"],
+    "pyramid": ["rtl/ill_ste_pyramid.v", "rtl/ill_ste_pyramid_unpack.v", "rtl/ill_ste_pyramid_mean.v",
+                "rtl/ill_ste_pyramid_insert.v", "rtl/ill_ste_halfband.v", "rtl/ill_ste_pyramid_writer.v", "rtl/ill_ste_tilebuf.v"],
     "corr": ["rtl/ill_ste_corr.v", "rtl/ill_ste_corr_ctrl.v", "rtl/ill_ste_corr_align.v",
              "rtl/ill_ste_corr_lane.v", "rtl/ill_ste_corr_energy.v", "rtl/ill_ste_corr_outbuf.v"],
     "peak": ["rtl/ill_ste_peak.v", "rtl/ill_ste_peak_prep.v", "rtl/ill_ste_peak_cmp.v", "rtl/ill_ste_peak_exact.v",
+             "rtl/ill_ste_peak_tree.v", "rtl/ill_ste_peak_best.v",
              "rtl/ill_ste_peak_ring.v", "rtl/ill_ste_peak_nbr.v", "rtl/ill_ste_peak_ncc.v", "rtl/ill_ste_rsqrt.v"],
     "subpix": ["rtl/ill_ste_subpix.v"],
     "seq": ["rtl/ill_ste_seq.v", "rtl/ill_ste_seq_job.v", "rtl/ill_ste_seq_geom.v",
@@ -175,6 +180,9 @@ def run_one(row, args):
     lines[number - 1] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
+    proof = PROOF.search(row["waiver"])
+    if proof:
+        return (row, *prove_equivalent(work, target, proof.group(0)))
     command = [sys.executable, "scripts/run_tests.py", "--build", os.path.join(work, "build"), "--jobs", "1",
                "--sim", args.sim, "--model", args.model, "--rtl-root", work, "--only", row["test"].replace("+", ","),
                "--no-targets"]
@@ -187,6 +195,34 @@ def run_one(row, args):
     if result.returncode != 0:
         return row, "killed", ""
     return row, "survived", ""
+
+
+def prove_equivalent(work, target, config_path):
+    """Run the named equivalence proof of the original unit against the mutated copy."""
+    if shutil.which("eqy") is None:
+        return "proof-error", "eqy is not installed"
+    if not os.path.exists(config_path):
+        return "proof-error", f"{config_path} is missing"
+    with open(config_path) as handle:
+        text = handle.read()
+    config = os.path.join(work, "equivalence.eqy")
+    with open(config, "w") as handle:
+        handle.write(text.replace("@RTL@", os.path.abspath("rtl")).replace("@GATE@", target))
+    print(f"mutants: proving {os.path.relpath(target, work)} equivalent with {config_path}", flush=True)
+    try:
+        result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "equivalence"), config], capture_output=True,
+                                text=True, cwd=work, timeout=PROOF_TIME_LIMIT)
+        log = result.stdout + result.stderr
+    except subprocess.TimeoutExpired:
+        result = None
+        log = "TIME-OUT\n"
+    with open(os.path.join(work, "equivalence.log"), "w") as handle:
+        handle.write(log)
+    if result is not None and result.returncode == 0 and "DONE (PASS" in log:
+        return "proved", f"equivalent by {config_path}"
+    if "DONE (FAIL" in log:
+        return "not-equivalent", f"{config_path} found a difference, so a test must kill it"
+    return "proof-error", f"{config_path} gave no answer, see {os.path.join(work, 'equivalence.log')}"
 
 
 def run(args):
@@ -203,9 +239,12 @@ def run(args):
             print(f"mutants: {row['id']} {row['unit']:8s} {row['file']}:{row['line']} {outcome} {note}", flush=True)
             outcomes.append((row, outcome))
     killed = sum(1 for _, outcome in outcomes if outcome == "killed")
-    waived = [row for row, outcome in outcomes if outcome == "survived" and row["waiver"]]
-    failed = [row for row, outcome in outcomes if outcome not in ("killed",) and not row["waiver"]]
-    print(f"mutants: {killed} killed, {len(waived)} waived survivors, {len(failed)} not killed")
+    proved = [row for row, outcome in outcomes if outcome == "proved"]
+    waived = [row for row, outcome in outcomes if outcome in ("survived", "proved") and row["waiver"]]
+    failed = [row for row, outcome in outcomes
+              if outcome in ("not-equivalent", "proof-error") or (outcome != "killed" and not row["waiver"])]
+    print(f"mutants: {killed} killed, {len(waived)} waived survivors ({len(proved)} proved equivalent), "
+          f"{len(failed)} not killed")
     if len(waived) > 2:
         print("mutants: FAIL, more than two waivers")
         return 1

@@ -42,7 +42,9 @@ module ill_ste_dma_checker (
     input logic [`ILL_AXI_DATA_W-1:0] m_sample_data,
     input logic m_sample_last,
     input logic s_wr_desc_ready,
+    input logic s_record_valid,
     input logic s_record_ready,
+    input logic [`ILL_REC_W-1:0] s_record_data,
     input logic wr_done,
     input logic dma_error,
     input logic [`ILL_ERR_W-1:0] dma_error_data,
@@ -206,6 +208,42 @@ module ill_ste_dma_checker (
     end
   end
 
+  // Queue the records stored for writing and take them off as their lanes go out
+  localparam int RECORD_DEPTH = 128;
+
+  logic [`ILL_REC_W-1:0] record_queue[RECORD_DEPTH];
+  int record_head;
+  int record_tail;
+  int records_held;
+  logic record_store;
+  logic lower_lane;
+  logic upper_lane;
+  logic [`ILL_REC_W-1:0] lower_expected;
+  logic [`ILL_REC_W-1:0] upper_expected;
+
+  assign record_store = s_record_valid && s_record_ready && !error_seen;
+  assign lower_lane = m_axi_wstrb[0];
+  assign upper_lane = m_axi_wstrb[`ILL_AXI_STRB_W-1];
+  assign lower_expected = record_queue[record_head];
+  assign upper_expected = record_queue[(record_head+int'(lower_lane))%RECORD_DEPTH];
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn || job_flush) begin
+      record_head  <= 0;
+      record_tail  <= 0;
+      records_held <= 0;
+    end else begin
+      if (record_store) begin
+        record_queue[record_tail] <= s_record_data;
+        record_tail <= (record_tail + 1) % RECORD_DEPTH;
+      end
+      if (w_take) begin
+        record_head <= (record_head + int'(lower_lane) + int'(upper_lane)) % RECORD_DEPTH;
+      end
+      records_held <= records_held + int'(record_store) - (w_take ? int'(lower_lane) + int'(upper_lane) : 0);
+    end
+  end
+
   // Reset
   outputs_low_in_reset :
   assert property (@(posedge aclk) !aresetn |-> !(m_axi_arvalid || m_axi_rready || m_axi_awvalid || m_axi_wvalid || m_axi_bready || s_rd_desc_ready || m_sample_valid || s_wr_desc_ready || s_record_ready))
@@ -327,6 +365,10 @@ module ill_ste_dma_checker (
   assert property (@(posedge aclk) disable iff (!aresetn) (error_seen && m_axi_wvalid && (m_axi_wstrb != '0)) |-> (w_before_error && w_waiting))
   else $error("%m: write beat with strobe %h after an error", $sampled(m_axi_wstrb));
 
+  owed_beats_flow :
+  assert property (@(posedge aclk) disable iff (!aresetn) (error_seen && (owed_bursts > 0)) |-> m_axi_wvalid)
+  else $error("%m: %0d bursts owed after an error and no beat presented", $sampled(owed_bursts));
+
   responses_taken_after_error :
   assert property (@(posedge aclk) disable iff (!aresetn) error_seen |-> (m_axi_rready && m_axi_bready))
   else $error("%m: a response is refused after an error");
@@ -342,6 +384,24 @@ module ill_ste_dma_checker (
   no_done_after_error :
   assert property (@(posedge aclk) disable iff (!aresetn) wr_done |-> !error_seen)
   else $error("%m: write done after an error");
+
+  // Every stored record goes out once, in order, in the lane its strobe marks
+  lower_lane_in_order :
+  assert property (@(posedge aclk) disable iff (!aresetn) (w_take && lower_lane) |-> ((records_held >= 1) && (m_axi_wdata[`ILL_REC_W-1:0] == lower_expected)))
+  else $error("%m: lower lane %h, expected record %h", $sampled(m_axi_wdata[`ILL_REC_W-1:0]), $sampled(lower_expected));
+
+  upper_lane_in_order :
+  assert property (@(posedge aclk) disable iff (!aresetn) (w_take && upper_lane) |-> ((records_held >= 1 + int'(lower_lane)) && (m_axi_wdata[`ILL_AXI_DATA_W-1:`ILL_REC_W] == upper_expected)))
+  else
+    $error(
+        "%m: upper lane %h, expected record %h",
+        $sampled(
+            m_axi_wdata[`ILL_AXI_DATA_W-1:`ILL_REC_W]
+        ),
+        $sampled(
+            upper_expected
+        )
+    );
 
   // Quiet means nothing presented, outstanding or owed
   quiet_means_idle :

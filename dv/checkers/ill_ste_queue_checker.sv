@@ -77,6 +77,22 @@ module ill_ste_queue_checker #(
     end
   end
 
+  // Count the cycles a waiting job sits in front of an idle engine and a running queue
+  localparam int START_BOUND = 1;
+
+  logic waiting;
+  int   idle_wait;
+
+  assign waiting = (int'(count) > int'(running)) && !halted && m_job_ready;
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn || !waiting || start) begin
+      idle_wait <= 0;
+    end else begin
+      idle_wait <= idle_wait + 1;
+    end
+  end
+
   default clocking @(posedge aclk);
   endclocking
 
@@ -116,6 +132,15 @@ module ill_ste_queue_checker #(
   offered_at_head :
   assert property (((model_jobs != 0) && !model_running && !halted) |-> m_job_valid)
   else $error("%m: the oldest job is not offered");
+
+  // Progress
+  start_within_bound :
+  assert property (idle_wait <= START_BOUND)
+  else $error("%m: a queued job waited %0d cycles on an idle engine", $sampled(idle_wait));
+
+  idle_engine_not_running :
+  assert property ((m_job_ready && running) |-> job_done)
+  else $error("%m: engine idle while the queue holds a running job");
 
   // Inputs from the register block and the sequencer
   push_into_space :

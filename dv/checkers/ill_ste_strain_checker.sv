@@ -41,6 +41,46 @@ module ill_ste_strain_checker (
     end
   end
 
+  // Expect the records in the order of their results, each with its own fields
+  localparam int OWN_W = `ILL_DISP_L_W + `ILL_NCC_W + 2;
+
+  logic [OWN_W-1:0] expected[$];
+  logic [OWN_W-1:0] result_own;
+  logic [OWN_W-1:0] record_own;
+  logic [OWN_W-1:0] expected_head;
+  int expected_count;
+
+  assign result_own = {
+    s_result_data[`ILL_KR_DISP_L],
+    s_result_data[`ILL_KR_NCC],
+    s_result_data[`ILL_KR_ZERO],
+    s_result_data[`ILL_KR_EDGE]
+  };
+  assign record_own = {
+    m_record_data[`ILL_REC_DISP_L],
+    m_record_data[`ILL_REC_NCC],
+    m_record_data[`ILL_REC_FLAG_ZERO],
+    m_record_data[`ILL_REC_FLAG_EDGE]
+  };
+
+  always_comb begin
+    expected_count = expected.size();
+    expected_head  = (expected_count == 0) ? '0 : expected[0];
+  end
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn || job_flush) begin
+      expected.delete();
+    end else begin
+      if (m_record_valid && m_record_ready && (expected.size() != 0)) begin
+        void'(expected.pop_front());
+      end
+      if (s_result_valid && s_result_ready) begin
+        expected.push_back(result_own);
+      end
+    end
+  end
+
   // Stream handshakes
   result_held :
   assert property (@(posedge aclk) disable iff (!aresetn)
@@ -64,6 +104,23 @@ module ill_ste_strain_checker (
   records_follow_results :
   assert property (@(posedge aclk) disable iff (!aresetn) records_reg <= results_reg)
   else $error("%m: %0d records for %0d results", $sampled(records_reg), $sampled(results_reg));
+
+  // One record per result, in raster order
+  record_in_place :
+  assert property (@(posedge aclk) disable iff (!aresetn) (m_record_valid && m_record_ready) |-> ((expected_count != 0) && (record_own == expected_head)))
+  else
+    $error(
+        "%m: record %0d holds fields %h, expected %h",
+        $sampled(
+            records_reg
+        ),
+        $sampled(
+            record_own
+        ),
+        $sampled(
+            expected_head
+        )
+    );
 
   // Storage bounds
   results_held :

@@ -92,11 +92,12 @@ module ill_ste_fifo_formal #(
     end
   end
 
-  // The FIFO never looks at its data, so with COLOUR set only the chosen word carries a one and
-  // every other word is zero, which keeps the RAM proof small without losing a reordering
+  // The FIFO moves every bit on a lane of its own, so with COLOUR set only bit 0 is followed. The
+  // chosen word carries a one there and every other word a zero, which catches any loss,
+  // duplication or reordering while the other bits fall out of the proof.
   always_comb begin
     if (COLOUR && started) begin
-      assume (s_data == ((pick && !watch_valid) ? WIDTH'(1) : '0));
+      assume (s_data[0] == (pick && !watch_valid));
     end
   end
 
@@ -112,9 +113,9 @@ module ill_ste_fifo_formal #(
       count_in_range : assert (int'(count) <= DEPTH);
       no_phantom_word : assert (!m_valid || (words != '0));
       watch_inside : assert (!watch_valid || (watch_ahead < words));
-      order_kept : assert (!(pop && watch_valid && (watch_ahead == '0)) || (m_data == watch_data));
+      order_kept : assert (!(pop && watch_valid && (watch_ahead == '0)) || (COLOUR ? m_data[0] : (m_data == watch_data)));
       if (COLOUR) begin
-        no_stray_word : assert (!(pop && !(watch_valid && (watch_ahead == '0))) || (m_data == '0));
+        no_stray_word : assert (!(pop && !(watch_valid && (watch_ahead == '0))) || !m_data[0]);
       end
       drains_within_depth : assert ((int'(ready_run) < DEPTH) || (count == '0));
       if (running) begin

@@ -1,0 +1,28 @@
+# Sequential equivalence of the sub-sample fit with a mutated divider done flag, from reset.
+# @RTL@ and @GATE@ are filled in by scripts/mutants.py.
+
+[gold]
+read_verilog -I @RTL@ @RTL@/ill_ste_subpix.v @RTL@/ill_ste_div.v
+prep -top ill_ste_subpix
+flatten
+sim -clock aclk -resetn aresetn -rstlen 1 -n 1 -w
+
+[gate]
+read_verilog -I @RTL@ @GATE@ @RTL@/ill_ste_div.v
+prep -top ill_ste_subpix
+flatten
+sim -clock aclk -resetn aresetn -rstlen 1 -n 1 -w
+
+# Leave the divide stage's valid and done flags unmatched, so they are compared as sequential
+# state from their reset values and not cut apart
+[match *]
+gold-nomatch div_valid_reg
+gold-nomatch div_done_a_reg
+gold-nomatch div_done_l_reg
+
+[collect *]
+group *
+
+[strategy pdr]
+use sby
+engine abc pdr
