@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import math
 import os
 import re
 import shlex
@@ -14,6 +15,27 @@ TESTS = ["dv/unit/tests.list", "dv/tb/tests.list"]
 DEFAULT_FILES = "dv/tb/tb.f"
 DEFAULT_TOP = "tb"
 TIME_LIMIT = 1800
+BMODE_DEFINE = "ILL_TB_BMODE"
+
+# Target figures by group, in the order of the summary table
+KNOWN_TARGETS = "dv/tb/known_targets.list"
+GROUPS = [("throughput", ["job_cycles", "array_busy_percent"]),
+          ("accuracy", ["axial_rms", "lateral_rms", "ncc_error"]),
+          ("tracking", ["hit_fraction"]),
+          ("strain", ["strain_error_points"])]
+FIGURES = [figure for _, figures in GROUPS for figure in figures]
+SUFFIXES = ["", "_inset", "_full"]
+BUILD_NAMES = ["rf", "bmode"]
+TARGET_LINE = re.compile(r"^target: (?P<figure>\S+) (?P<build>\S+) (?P<value>\S+) (?P<op>\S+) (?P<limit>\S+) "
+                         r"(?P<verdict>\S+)(?P<note> .*)?$")
+
+# Figures every run of a target test must print, and those the model check must print for each build
+ACCURACY_FIGURES = [figure + suffix for suffix in ("_inset", "_full")
+                    for figure in ("axial_rms", "lateral_rms", "ncc_error")]
+TEST_FIGURES = {"reference_job": ["job_cycles", "array_busy_percent"],
+                "accuracy_rtl": ACCURACY_FIGURES,
+                "tracking_rtl": ["hit_fraction", "strain_error_points"]}
+MODEL_FIGURES = ACCURACY_FIGURES + ["hit_fraction", "strain_error_points"]
 
 
 def parse_list(path):
@@ -105,26 +127,154 @@ def run_test(test, args):
 
 
 def run_targets(args):
-    """Run the model's accuracy and tracking measurement and the double-path cross-check."""
+    """Run the model's accuracy and tracking measurement and the double-path cross-check.
+
+    Returns the verdict, the report to print and the model check's own output. The report is kept, not printed,
+    because this runs beside the simulations.
+    """
     ok = True
+    output = ""
+    report = []
     if not os.path.exists(args.model_check):
-        print(f"targets: FAIL, {args.model_check} is missing")
-        return False
-    print("targets: model accuracy and tracking", flush=True)
+        return False, f"targets: FAIL, {args.model_check} is missing\n", output
+    report.append("targets: model accuracy and tracking\n")
     for mode in (["all"], ["selftest", "300", "1"]):
         result = subprocess.run([args.model_check] + mode, capture_output=True, text=True)
-        print(result.stdout + result.stderr, end="")
+        report.append(result.stdout + result.stderr)
+        output += result.stdout
         if result.returncode != 0 or not result.stdout.strip():
-            print(f"targets: FAIL, model_check {mode[0]} did not complete")
+            report.append(f"targets: FAIL, model_check {mode[0]} did not complete\n")
             ok = False
-    print("targets: double path against scipy.signal.correlate", flush=True)
+    report.append("targets: double path against scipy.signal.correlate\n")
     result = subprocess.run([sys.executable, "scripts/ncc_crosscheck.py", "--model-check", args.model_check],
                             capture_output=True, text=True)
-    print(result.stdout + result.stderr, end="")
+    report.append(result.stdout + result.stderr)
     if result.returncode != 0:
-        print("targets: FAIL, cross-check")
+        report.append("targets: FAIL, cross-check\n")
         ok = False
-    return ok
+    return ok, "".join(report), output
+
+
+def figure_base(figure):
+    """The figure name without its grid suffix, or None for an unknown name."""
+    for suffix in SUFFIXES[1:]:
+        if figure.endswith(suffix) and figure[: -len(suffix)] in FIGURES:
+            return figure[: -len(suffix)]
+    return figure if figure in FIGURES else None
+
+
+def parse_targets(text, source, build=None):
+    """Target lines of one log as dictionaries, and the problems of lines that do not parse."""
+    targets, problems = [], []
+    for raw in text.splitlines():
+        line = raw.strip()
+        if not line.startswith("target:"):
+            continue
+        match = TARGET_LINE.match(line)
+        reason = ""
+        if not match:
+            reason = "line does not have the form 'target: FIGURE BUILD VALUE OP LIMIT PASS|MISS'"
+        elif figure_base(match["figure"]) is None:
+            reason = f"unknown figure {match['figure']}"
+        elif match["build"] not in BUILD_NAMES:
+            reason = f"unknown build {match['build']}"
+        elif build is not None and match["build"] != build:
+            reason = f"build {match['build']} printed by a {build} run"
+        elif match["op"] not in ("<=", ">="):
+            reason = f"unknown comparison {match['op']}"
+        elif match["verdict"] not in ("PASS", "MISS"):
+            reason = f"verdict {match['verdict']} is neither PASS nor MISS"
+        if not reason:
+            try:
+                value, limit = float(match["value"]), float(match["limit"])
+            except ValueError:
+                reason = "value or limit is not a number"
+            else:
+                if not (math.isfinite(value) and math.isfinite(limit)):
+                    reason = "value or limit is not finite"
+        if not reason:
+            meets = value <= limit if match["op"] == "<=" else value >= limit
+            if meets != (match["verdict"] == "PASS"):
+                reason = (f"verdict {match['verdict']} does not follow from "
+                          f"{match['value']} {match['op']} {match['limit']}")
+        if reason:
+            problems.append(f"{source}: {reason}: {line}")
+            continue
+        targets.append({"figure": match["figure"], "base": figure_base(match["figure"]), "build": match["build"],
+                        "source": source, "value": match["value"], "op": match["op"], "limit": match["limit"],
+                        "pass": match["verdict"] == "PASS", "note": (match["note"] or "").strip()})
+    return targets, problems
+
+
+def read_known_targets(path):
+    """Listed misses: FIGURE BUILD SOURCE # reason. Returns the entries and the problems of bad lines."""
+    entries, problems = {}, []
+    if not os.path.exists(path):
+        return entries, [f"{path} is missing"]
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            body, _, reason = text.partition("#")
+            words = body.split()
+            if not words:
+                continue
+            if len(words) != 3 or figure_base(words[0]) is None or words[1] not in BUILD_NAMES or not reason.strip():
+                problems.append(f"{path}:{number}: expected 'FIGURE BUILD SOURCE # reason': {text.strip()}")
+                continue
+            entries[tuple(words)] = reason.strip()
+    return entries, problems
+
+
+def check_targets(targets, problems, expected, sources_ran):
+    """Judge every target line against the known list. Returns the rows of the summary and the failure count."""
+    known, list_problems = read_known_targets(KNOWN_TARGETS)
+    failures = []
+    for problem in problems + list_problems:
+        failures.append(f"bad line: {problem}")
+    rows = []
+    for target in targets:
+        key = (target["figure"], target["build"], target["source"])
+        if key in known and target["pass"]:
+            status = "PASS, listed"
+            print(f"targets: {' '.join(key)} listed miss now passes; take it off the list", flush=True)
+        elif key in known:
+            status = "known MISS"
+        elif target["pass"]:
+            status = "PASS"
+        else:
+            status = "MISS, not listed"
+            failures.append(f"MISS not listed: {' '.join(key)} {target['value']} {target['op']} {target['limit']}")
+        rows.append(dict(target, status=status))
+
+    # A listed miss or an expected figure whose source ran must have been measured
+    printed = {(target["figure"], target["build"], target["source"]) for target in targets}
+    for key in known:
+        if key[2] in sources_ran and key not in printed:
+            failures.append(f"not measured: listed {' '.join(key)}, and {key[2]} printed no such figure")
+    for key in expected:
+        if key not in printed:
+            failures.append(f"not measured: {key[2]} printed no {key[0]} figure for the {key[1]} build")
+    for failure in failures:
+        print(f"targets: FAIL, {failure}", flush=True)
+    return rows, len(failures)
+
+
+def print_summary(rows):
+    """One line per target figure, grouped as the requirements state them."""
+    if not rows:
+        print("targets: no target figure was measured")
+        return
+    order = {figure: index for index, figure in enumerate(FIGURES)}
+    groups = {figure: group for group, figures in GROUPS for figure in figures}
+    grids = {"": 0, "_inset": 1, "_full": 2}
+    rows = sorted(rows, key=lambda row: (order[row["base"]], BUILD_NAMES.index(row["build"]),
+                                         grids[row["figure"][len(row["base"]):]], row["source"]))
+    header = ("group", "figure", "build", "source", "value", "target", "result")
+    table = [header] + [(groups[row["base"]], row["figure"], row["build"], row["source"], row["value"],
+                         f"{row['op']} {row['limit']}", row["status"]) for row in rows]
+    widths = [max(len(line[column]) for line in table) for column in range(len(header))]
+    print("targets: summary of the target figures")
+    for line in table:
+        print("  " + "  ".join(cell.ljust(width) for cell, width in zip(line, widths)).rstrip())
 
 
 def main():
@@ -150,13 +300,32 @@ def main():
     if not tests:
         print("test: FAIL, the test lists hold no test")
         return 1
+    # Start the long target runs first, so they do not trail the rest
+    tests.sort(key=lambda test: test["name"] not in TEST_FIGURES)
     print(f"test: running {len(tests)} simulations on {args.jobs} jobs", flush=True)
     passed, failed, known = 0, [], []
+    targets, problems, expected, sources_ran = [], [], [], set()
+
+    # Run the model check beside the simulations, since it needs one core for a minute or two
+    model_pool = concurrent.futures.ThreadPoolExecutor(max_workers=1)
+    model_run = None if args.no_targets else model_pool.submit(run_targets, args)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for test, ok, build_error, seconds, log in pool.map(lambda item: run_test(item, args), tests):
             label = "PASS" if ok else ("BUILD-ERROR" if build_error else "FAIL")
             note = f"  (known issue: {test['known']})" if test["known"] else ""
             print(f"test: {label:11s} {test['name']} seed {test['seed']} {seconds:6.1f} s{note}", flush=True)
+
+            # Collect the target figures the run printed
+            source = f"{test['name']}:{test['seed']}"
+            sources_ran.add(source)
+            build = None
+            if test["top"] == DEFAULT_TOP:
+                build = "bmode" if BMODE_DEFINE in test["defines"] else "rf"
+            with open(log, errors="replace") as handle:
+                found, bad = parse_targets(handle.read(), source, build)
+            targets += found
+            problems += bad
+            expected += [(figure, build, source) for figure in TEST_FIGURES.get(test["name"], [])]
             if ok:
                 passed += 1
                 if test["known"]:
@@ -170,12 +339,29 @@ def main():
         with open(log) as handle:
             lines = [line for line in handle if re.search(r"error|mismatch|FAIL|fatal", line, re.I)]
         print("".join(lines[:12]), end="")
-    targets_ok = True if args.no_targets else run_targets(args)
+    targets_ok = True
+    if model_run is not None:
+        targets_ok, report, output = model_run.result()
+        model_pool.shutdown()
+        print(report, end="", flush=True)
+        sources_ran.add("model_check")
+        found, bad = parse_targets(output, "model_check")
+        targets += found
+        problems += bad
+        expected += [(figure, build, "model_check") for build in BUILD_NAMES for figure in MODEL_FIGURES]
     if not targets_ok:
         failed.append(({"name": "targets"}, ""))
+
+    # Judge the target figures against the list of known misses
+    rows, target_failures = check_targets(targets, problems, expected, sources_ran)
+    print_summary(rows)
+    target_passes = sum(1 for row in rows if row["status"].startswith("PASS"))
+    known_misses = sum(1 for row in rows if row["status"] == "known MISS")
     print(f"test: {len(known)} known issues ran and failed as listed")
-    print(f"{passed} passed, {len(failed)} failed")
-    return 1 if failed else 0
+    print(f"targets: {target_passes} figures met, {known_misses} known misses as listed in {KNOWN_TARGETS}, "
+          f"{target_failures} failures")
+    print(f"{passed + target_passes} passed, {len(failed) + target_failures} failed")
+    return 1 if failed or target_failures else 0
 
 
 if __name__ == "__main__":

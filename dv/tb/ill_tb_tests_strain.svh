@@ -146,8 +146,8 @@
       end
       mean = (pooled_count == 0) ? 0.0 : pooled_sum / real'(pooled_count);
       error_points = 100.0 * ((mean > truth) ? mean - truth : truth - mean);
-      $display("%s: mean strain %.5f over %0d kernels of all windows, truth %.5f, error %.4f points, target <= %.1f",
-               test_name, mean, pooled_count, truth, error_points, TARGET_STRAIN_POINTS);
+      $display("%s: mean strain %.5f over %0d kernels of all windows, truth %.5f, error %.4f points", test_name, mean,
+               pooled_count, truth, error_points);
 
       // Count saturated strains the model expects in the last job
       ctx = batch[batch.size()-1];

@@ -1,7 +1,12 @@
 // Target measurements
 
-    function string verdict(input bit pass);
-      return pass ? "PASS" : "MISS";
+    // Print one target figure in the form the test runner collects
+    function void target_line(input string figure, input real value, input bit at_most, input real limit,
+                              input string note);
+      bit pass;
+      pass = at_most ? (value <= limit) : (value >= limit);
+      $display("target: %s %s %0.8g %s %0.8g %s%s", figure, BMODE ? "bmode" : "rf", value, at_most ? "<=" : ">=",
+               limit, pass ? "PASS" : "MISS", (note == "") ? "" : {" ", note});
     endfunction
 
     // Reference job: 128 lines of 2,048 samples and 64 x 64 kernels spanning the frame
@@ -33,20 +38,19 @@
       job.frame_b = alloc(span, 4096, 0);
     endfunction
 
-    // Subtract the mean envelope level of frame A, so the bmode samples have no large constant part
-    function void mean_offset(inout job_t job);
-      longint sum;
-      longint unsigned word;
-      if (!BMODE) return;
-      sum = 0;
-      for (int x = 0; x < job.lines; x++) begin
-        for (int z = 0; z < job.samples; z += 8) begin
-          word = ste_mem_read64(job.frame_a + longint'(x) * longint'(job.stride) + longint'(z));
-          for (int b = 0; b < 8 && z + b < job.samples; b++) sum += longint'(word[8*b+:8]);
-        end
+    // Margins of the inset grid, the largest displacement plus half the largest kernel of any level
+    function void match_margins(input job_t job, input real largest_a, input real largest_l, output int margin_z,
+                                output int margin_x);
+      int half_axial;
+      int half_lateral;
+      half_axial = 0;
+      half_lateral = 0;
+      for (int n = 0; n < job.levels; n++) begin
+        if ((job.ka[n] << job.dlog[n]) / 2 > half_axial) half_axial = (job.ka[n] << job.dlog[n]) / 2;
+        if (job.kl[n] / 2 > half_lateral) half_lateral = job.kl[n] / 2;
       end
-      job.offset = int'(sum / (longint'(job.lines) * longint'(job.samples)));
-      $display("%s: bmode offset %0d, the mean envelope level of frame A", test_name, job.offset);
+      margin_z = int'($ceil(largest_a)) + half_axial;
+      margin_x = int'($ceil(largest_l)) + half_lateral;
     endfunction
 
     // Counters of the last job against the throughput targets
@@ -57,28 +61,25 @@
       string scope;
       total_beats = 0;
       for (int n = 0; n < job.levels; n++) total_beats += beats[n];
-      scope = BMODE ? " (the rf target, for comparison)" : "";
+      scope = BMODE ? "(the rf target, for comparison)" : "";
       busy_percent = (counter_job == 0) ? 0.0 : 100.0 * real'(counter_busy) / real'(counter_job);
       $display("%s: %s build, %s", test_name, BMODE ? "bmode" : "rf", job_text(job));
       $display("%s: memory for the figures: %s", test_name, mem.traffic_text());
-      $display("%s: JOB_CYCLES %0d, target <= %0d per frame pair%s: %s", test_name, counter_job,
-               TARGET_JOB_CYCLES, scope, verdict(longint'(counter_job) <= TARGET_JOB_CYCLES));
-      $display("%s: BUSY_CYCLES %0d, %.1f%% of JOB_CYCLES, target >= %0d%%%s: %s", test_name, counter_busy,
-               busy_percent, TARGET_BUSY_PERCENT, scope, verdict(busy_percent >= real'(TARGET_BUSY_PERCENT)));
+      $display("%s: JOB_CYCLES %0d, BUSY_CYCLES %0d", test_name, counter_job, counter_busy);
+      target_line("job_cycles", real'(counter_job), 1'b1, real'(TARGET_JOB_CYCLES), scope);
+      target_line("array_busy_percent", busy_percent, 1'b0, real'(TARGET_BUSY_PERCENT), scope);
 
-      // A level passes when it keeps within the job target shared out by array beats
-      $display("%s: a level passes when its cycles stay within the job target shared out in proportion to its array beats",
-               test_name);
+      // Share the job target out to the levels by their array beats
       for (int n = 0; n < MAX_LEVELS; n++) begin
         if (n >= job.levels) begin
           $display("%s: LEVEL%0d_CYCLES %0d, level not used", test_name, n, counter_level[n]);
           continue;
         end
         share = (total_beats == 0) ? 0 : (TARGET_JOB_CYCLES * beats[n]) / total_beats;
-        $display("%s: LEVEL%0d_CYCLES %0d for %0d array beats (%.1f%% busy), share of the job target %0d%s: %s",
+        $display("%s: LEVEL%0d_CYCLES %0d for %0d array beats (%.1f%% busy), %s its share %0d of the job target",
                  test_name, n, counter_level[n], beats[n],
-                 (counter_level[n] == 0) ? 0.0 : 100.0 * real'(beats[n]) / real'(counter_level[n]), share, scope,
-                 verdict(longint'(counter_level[n]) <= share));
+                 (counter_level[n] == 0) ? 0.0 : 100.0 * real'(beats[n]) / real'(counter_level[n]),
+                 (longint'(counter_level[n]) <= share) ? "within" : "over", share);
       end
       check(longint'(counter_busy) == total_beats,
             $sformatf("BUSY_CYCLES %0d, the array beats of the levels sum to %0d", counter_busy, total_beats));
@@ -93,7 +94,6 @@
       aligned_frames(job);
       set_stage("make the frames", 1000);
       speckle(job, 1638, 128, -10000, 30);
-      mean_offset(job);
       place_result(job);
       mem.fixed_traffic(FIGURE_READ_LATENCY, FIGURE_B_DELAY);
       $display("%s: memory: %s", test_name, mem.traffic_text());
@@ -105,33 +105,45 @@
       throughput_report(job, beats);
     endtask
 
-    // Add the records of the last job to the error sums against the double path
-    function void accumulate_accuracy(input job_ctx ctx, inout real sum_a, inout real sum_l, inout real worst_ncc,
-                                      inout longint count, inout int apart);
+    // Add the records of the last job to the error sums against the double path, full grid at 0 and inset at 1
+    function void accumulate_accuracy(input job_ctx ctx, input real tz, input real tx, input real strain,
+                                      input int margin_z, input int margin_x, inout real sum_a[2],
+                                      inout real sum_l[2], inout real worst_ncc[2], inout longint count[2],
+                                      inout int apart[2]);
       longint unsigned got;
       real error_a;
       real error_l;
       real error_ncc;
+      real match_z;
+      int z;
+      int x;
+      int grids;
       for (int k = 0; k < ctx.count; k++) begin
         got = ste_mem_read64(ctx.job.result + 8 * longint'(k));
+        z = ctx.job.z0 + (k % ctx.job.nz) * ctx.job.dz;
+        x = ctx.job.x0 + (k / ctx.job.nz) * ctx.job.dx;
+        grids = ((z >= margin_z) && (z <= ctx.job.samples - 1 - margin_z) && (x >= margin_x) &&
+                 (x <= ctx.job.lines - 1 - margin_x)) ? 2 : 1;
         error_a = real'(rec_disp_a(got)) / 256.0 - ste_model_double_disp_a(k);
         error_l = real'(rec_disp_l(got)) / 256.0 - ste_model_double_disp_l(k);
         error_ncc = real'(rec_ncc(got)) / 32768.0 - ste_model_double_ncc(k);
-        sum_a += error_a * error_a;
-        sum_l += error_l * error_l;
         if (error_ncc < 0.0) error_ncc = -error_ncc;
-        if (error_ncc > worst_ncc) worst_ncc = error_ncc;
-        count++;
+        for (int g = 0; g < grids; g++) begin
+          sum_a[g] += error_a * error_a;
+          sum_l[g] += error_l * error_l;
+          if (error_ncc > worst_ncc[g]) worst_ncc[g] = error_ncc;
+          count[g]++;
+        end
 
-        // List the kernels where the two paths land on different peaks
+        // List every kernel where the two paths land on different peaks, with its true match
         if ((error_a * error_a > 0.25) || (error_l * error_l > 0.25) || (error_ncc > TARGET_NCC_ERROR)) begin
-          apart++;
-          if (apart <= REPORT_LIMIT) begin
-            $display("%s: tag %0d kernel %0d: fixed (%.3f, %.3f) NCC %.4f, double (%.3f, %.3f) NCC %.4f, flags %0d%0d%0d",
-                     test_name, ctx.job.tag, k, real'(rec_disp_a(got)) / 256.0, real'(rec_disp_l(got)) / 256.0,
-                     real'(rec_ncc(got)) / 32768.0, ste_model_double_disp_a(k), ste_model_double_disp_l(k),
-                     ste_model_double_ncc(k), got[2], got[1], got[0]);
-          end
+          for (int g = 0; g < grids; g++) apart[g]++;
+          match_z = real'(z) + tz + strain * (real'(z) - real'(ctx.job.samples) / 2.0);
+          $display("%s: apart: tag %0d kernel %0d at (%0d, %0d), %s, true match (%.2f, %.2f): fixed (%.3f, %.3f) NCC %.4f, double (%.3f, %.3f) NCC %.4f, flags %0d%0d%0d",
+                   test_name, ctx.job.tag, k, z, x, (grids == 2) ? "inset" : "outside the inset grid", match_z,
+                   real'(x) + tx, real'(rec_disp_a(got)) / 256.0, real'(rec_disp_l(got)) / 256.0,
+                   real'(rec_ncc(got)) / 32768.0, ste_model_double_disp_a(k), ste_model_double_disp_l(k),
+                   ste_model_double_ncc(k), got[2], got[1], got[0]);
         end
       end
     endfunction
@@ -141,48 +153,65 @@
       int motion_a[3] = '{3149, -1997, 6426};
       int motion_l[3] = '{154, -333, 563};
       int strain_ppm[3] = '{-10000, -20000, 5000};
-      real sum_a;
-      real sum_l;
-      real worst_ncc;
-      real rms_a;
-      real rms_l;
-      longint count;
-      int apart;
+      string grid_name[2] = '{"full", "inset"};
+      real sum_a[2];
+      real sum_l[2];
+      real worst_ncc[2];
+      real rms_a[2];
+      real rms_l[2];
+      real tz;
+      real tx;
+      real strain;
+      longint count[2];
+      int apart[2];
+      int margin_z;
+      int margin_x;
       job_t job;
       job_ctx ctx;
-      apart = 0;
-      sum_a = 0.0;
-      sum_l = 0.0;
-      worst_ncc = 0.0;
-      count = 0;
+      for (int g = 0; g < 2; g++) begin
+        sum_a[g] = 0.0;
+        sum_l[g] = 0.0;
+        worst_ncc[g] = 0.0;
+        count[g] = 0;
+        apart[g] = 0;
+      end
       for (int c = 0; c < 3; c++) begin
         job = reference_geometry();
         aligned_frames(job);
         set_stage("make the frames", 1000);
         speckle(job, motion_a[c], motion_l[c], strain_ppm[c], 20);
-        mean_offset(job);
         place_result(job);
         ctx = new_job(job);
         submit_ok(ctx);
         wait_jobs(budget(job));
         if (!ctx.done) continue;
-        accumulate_accuracy(ctx, sum_a, sum_l, worst_ncc, count, apart);
-        $display("%s: case %0d, motion (%.2f, %.2f), strain %.3f, %0d kernels", test_name, c,
-                 real'(motion_a[c]) / 256.0, real'(motion_l[c]) / 256.0, real'(strain_ppm[c]) * 1.0e-6, ctx.count);
+
+        // Keep the true match of an inset kernel inside the frame
+        tz = real'(motion_a[c]) / 256.0;
+        tx = real'(motion_l[c]) / 256.0;
+        strain = real'(strain_ppm[c]) * 1.0e-6;
+        match_margins(job, ((tz < 0.0) ? -tz : tz) + ((strain < 0.0) ? -strain : strain) * real'(job.samples) / 2.0,
+                      (tx < 0.0) ? -tx : tx, margin_z, margin_x);
+        accumulate_accuracy(ctx, tz, tx, strain, margin_z, margin_x, sum_a, sum_l, worst_ncc, count, apart);
+        $display("%s: case %0d, motion (%.2f, %.2f), strain %.3f, %0d kernels, inset margins %0d samples and %0d lines%s",
+                 test_name, c, tz, tx, strain, ctx.count, margin_z, margin_x,
+                 BMODE ? $sformatf(", mean window %0d", job.mean_window) : "");
       end
-      check(count > 0, "no record to measure");
-      rms_a = (count == 0) ? 0.0 : $sqrt(sum_a / real'(count));
-      rms_l = (count == 0) ? 0.0 : $sqrt(sum_l / real'(count));
-      $display("%s: %0d records measured, %s", test_name, count,
+      check(count[1] > 0, "no inset record to measure");
+      $display("%s: %0d records measured, %s", test_name, count[0],
                (failed == 0) ? "every one equal to the fixed-point model's" : "some differ from the fixed-point model");
-      $display("%s: %0d kernels more than half a sample or line, or 2^-10 in NCC, from the double path", test_name,
-               apart);
-      $display("%s: axial displacement RMS against the double path %.5f sample, target <= %.2f: %s", test_name,
-               rms_a, TARGET_RMS, verdict(rms_a <= TARGET_RMS));
-      $display("%s: lateral displacement RMS against the double path %.5f line, target <= %.2f: %s", test_name,
-               rms_l, TARGET_RMS, verdict(rms_l <= TARGET_RMS));
-      $display("%s: peak NCC max error against the double path %.7f, target <= %.7f: %s", test_name, worst_ncc,
-               TARGET_NCC_ERROR, verdict(worst_ncc <= TARGET_NCC_ERROR));
+
+      // Print the inset figures as the targets and the full-grid figures beside them
+      for (int g = 1; g >= 0; g--) begin
+        rms_a[g] = (count[g] == 0) ? 0.0 : $sqrt(sum_a[g] / real'(count[g]));
+        rms_l[g] = (count[g] == 0) ? 0.0 : $sqrt(sum_l[g] / real'(count[g]));
+        $display("%s: %s grid, %0d kernels, %0d more than half a sample or line, or 2^-10 in NCC, from the double path",
+                 test_name, grid_name[g], count[g], apart[g]);
+        target_line({"axial_rms_", grid_name[g]}, rms_a[g], 1'b1, TARGET_RMS, "sample against the double path");
+        target_line({"lateral_rms_", grid_name[g]}, rms_l[g], 1'b1, TARGET_RMS, "line against the double path");
+        target_line({"ncc_error_", grid_name[g]}, worst_ncc[g], 1'b1, TARGET_NCC_ERROR,
+                    "worst peak NCC error against the double path");
+      end
     endtask
 
     // One motion case, chosen by +MOTION, with 2% compression at 20 dB SNR
@@ -193,8 +222,6 @@
       int motion;
       int margin_z;
       int margin_x;
-      int half_axial;
-      int half_lateral;
       int hits;
       int strain_count;
       real strain;
@@ -217,30 +244,22 @@
       tz = real'(motion_a[motion]) / 256.0;
       tx = real'(motion_l[motion]) / 256.0;
 
-      // Grid inside the frame by the largest motion plus half a kernel
+      // Place the grid by the largest motion of the target, 40 samples and 3 lines with 2% strain
       job = reference_geometry();
       z_ref = real'(job.samples) / 2.0;
-      half_axial = 0;
-      half_lateral = 0;
-      for (int n = 0; n < job.levels; n++) begin
-        if ((job.ka[n] << job.dlog[n]) / 2 > half_axial) half_axial = (job.ka[n] << job.dlog[n]) / 2;
-        if (job.kl[n] / 2 > half_lateral) half_lateral = job.kl[n] / 2;
-      end
-      margin_z = int'($ceil(40.0 + 0.02 * z_ref)) + half_axial;
-      margin_x = 3 + half_lateral;
+      match_margins(job, 40.0 + 0.02 * z_ref, 3.0, margin_z, margin_x);
       job.z0 = margin_z;
       job.nz = 64;
       job.dz = (job.samples - 1 - 2 * margin_z) / (job.nz - 1);
       job.x0 = margin_x;
       job.dx = 2;
       job.nx = (job.lines - 1 - 2 * margin_x) / job.dx + 1;
-      $display("%s: frame %0d x %0d, margins %0d samples and %0d lines (largest motion plus half a kernel), full grid of %0d x %0d kernels",
+      $display("%s: frame %0d x %0d, margins %0d samples and %0d lines (largest motion plus half a kernel), inset grid of %0d x %0d kernels",
                test_name, job.lines, job.samples, margin_z, margin_x, job.nz, job.nx);
 
       aligned_frames(job);
       set_stage("make the frames", 1000);
       speckle(job, motion_a[motion], motion_l[motion], strain_ppm, 20);
-      mean_offset(job);
       place_result(job);
       ctx = new_job(job);
       submit_ok(ctx);
@@ -248,7 +267,7 @@
       check(ctx.done, "tracking job did not complete");
       if (!ctx.done) return;
 
-      // Kernels within one sample and one line of the truth, and the mean strain
+      // Count kernels within one sample and one line of the truth, and sum the strain
       hits = 0;
       strain_count = 0;
       strain_sum = 0.0;
@@ -278,11 +297,13 @@
       fraction = (ctx.count == 0) ? 0.0 : real'(hits) / real'(ctx.count);
       mean_strain = (strain_count == 0) ? 0.0 : strain_sum / real'(strain_count);
       error_points = 100.0 * ((mean_strain > strain) ? mean_strain - strain : strain - mean_strain);
-      $display("%s: motion (%.2f, %.2f), strain %.3f, 20 dB SNR, %s", test_name, tz, tx, strain, job_text(job));
-      $display("%s: %0d of %0d kernels within one sample, %0d misses, fraction %.4f, target >= %.2f: %s", test_name,
-               hits, ctx.count, ctx.count - hits, fraction, TARGET_HIT_FRACTION,
-               verdict(fraction >= TARGET_HIT_FRACTION));
-      $display("%s: mean strain %.6f over %0d kernels, truth %.6f, error %.4f points, target <= %.1f: %s", test_name,
-               mean_strain, strain_count, strain, error_points, TARGET_STRAIN_POINTS,
-               verdict((strain_count > 0) && (error_points <= TARGET_STRAIN_POINTS)));
+      $display("%s: motion (%.2f, %.2f), strain %.3f, 20 dB SNR, %s%s", test_name, tz, tx, strain, job_text(job),
+               BMODE ? $sformatf(", mean window %0d", job.mean_window) : "");
+      $display("%s: %0d of %0d kernels within one sample, %0d misses", test_name, hits, ctx.count, ctx.count - hits);
+      $display("%s: mean strain %.6f over %0d unmasked kernels, truth %.6f", test_name, mean_strain, strain_count,
+               strain);
+      target_line("hit_fraction", fraction, 1'b0, TARGET_HIT_FRACTION,
+                  $sformatf("of kernels within one sample and one line, motion (%.2f, %.2f)", tz, tx));
+      target_line("strain_error_points", error_points, 1'b1, TARGET_STRAIN_POINTS,
+                  $sformatf("percentage points of mean strain from truth, motion (%.2f, %.2f)", tz, tx));
     endtask
