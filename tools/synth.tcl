@@ -109,9 +109,10 @@ read_sdc $sdc_file
 set_layout_estimate -figures {derate 0.05}
 
 # Build and write
+# The stages guide the equivalence checks and leave the netlist as it is.
 file mkdir $out_dir
 puts stderr "synth: building $top"
-synthesize
+synthesize -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 puts stderr "synth: wrote $out_dir/$top.v"
 

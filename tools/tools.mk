@@ -23,3 +23,40 @@ tool-check:
 	  command -v $$tool >/dev/null || { echo "tools: FAIL, $$tool is missing"; exit 1; }; \
 	done
 	@echo "tools: simulator and synthesis found"
+
+# Place and route
+# $(call PNR_RUN,build,netlist,work folder) takes a synthesized build through
+# the OpenROAD flow scripts to GDS, with the router in place of openroad.
+# The synthesized netlist and the layout SDC are put where the flow's own
+# synthesis would leave them, and -o keeps make from running that step.
+PNR_EXE = /usr/local/bin/laypnr
+# The macro placer keeps the halo of MACRO_PLACE_HALO on every side of a
+# macro with -use_full_halo. By default it gives the full halo only to the
+# pin side, and the register files of the peak unit were then placed with
+# their pin edges 2 um from the next macro, which the router could not clear.
+PNR_MACRO_ARGS = -halo_width $$(word 1,$$(MACRO_PLACE_HALO)) \
+  -halo_height $$(word 2,$$(MACRO_PLACE_HALO)) -use_full_halo -target_util $$(PLACE_DENSITY)
+PNR_CORES ?= 4
+PNR_CONFIG = $(abspath syn/ill_ste_pnr.mk)
+PNR_RESULTS = $(abspath $(3))/results/asap7/ill_ste_$(1)/base
+PNR_RUN = mkdir -p $(PNR_RESULTS) && \
+  cp $(2) $(PNR_RESULTS)/1_2_yosys.v && \
+  cp syn/ill_ste_pnr.sdc $(PNR_RESULTS)/1_2_yosys.sdc && \
+  $(MAKE) -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(3)) \
+    ILL_BUILD=$(1) ILL_NETLIST=$(abspath $(2)) \
+    OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) RTLMP_ARGS='$(PNR_MACRO_ARGS)' \
+    -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
+    finish >$(abspath $(3))/flow.log 2>&1 || \
+  { tail -20 $(abspath $(3))/flow.log; exit 1; }
+
+# Gate-level simulation
+# Netlists run from unknown values with the kit's cell models and no timing.
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(addprefix -v ,$(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v)
+GATE_SIM = $(SIM_CMD) -nospecify $(GATE_CELLS) -f dv/gate/gate.f
+
+# Equivalence
+# $(call EQUIV_RUN,top,file list,netlist,synthesis stages,work folder)
+EQUIV_THREADS ?= 4
+EQUIV_RUN = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(EQUIV_THREADS)
