@@ -58,15 +58,63 @@ coverage:
 	python3 scripts/coverage_report.py --build $(BUILD)/cov --jobs $(COV_JOBS) \
 	  --model "$(MODEL_SRC)" --exclusions dv/coverage_exclusions.txt
 
-# Formal proofs of the FIFO, the job queue and the DMA read requests
+# Formal proofs of the FIFO, queue, job start, DMA, tile ownership and record path
 FORMAL_JOBS ?= 4
 
 formal:
 	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
 
-# Deliberate one-line faults against their tests
+# Deliberate one-line faults against their tests, or their equivalence proofs
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD) --jobs $(JOBS) --sim "$(SIM_CMD)" --model "$(MODEL_SRC)"
 
 clean:
 	rm -rf $(BUILD)
+
+# Place and route of every shipped build, and its figures
+# Each build is synthesized first, then laid out alone on PNR_CORES cores.
+# A build that fails does not stop the next one, and the figures of both are
+# printed before the target fails.
+.PHONY: pnr
+
+pnr:
+	@start=$$(date +%s); status=0; \
+	for build in $(BUILDS); do $(MAKE) pnr-$$build || status=1; done; \
+	python3 scripts/pnr_report.py $(addprefix $(BUILD)/pnr/,$(BUILDS)) || status=1; \
+	echo "pnr: finished in $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+pnr-%: synth-%
+	$(MAKE) layout-$*
+
+layout-%:
+	@mkdir -p $(BUILD)/pnr/$*
+	@echo "pnr: ill_ste_$* from floorplan to GDS, messages in $(BUILD)/pnr/$*/flow.log"
+	@start=$$(date +%s); \
+	$(call PNR_RUN,$*,$(BUILD)/synth/$*/ill_ste_$*.v,$(BUILD)/pnr/$*); \
+	echo "pnr: ill_ste_$* laid out in $$(( $$(date +%s) - start )) s"
+
+# Sign-off checks after make pnr
+# Each routed netlist is proved equal to its RTL, and each synthesized
+# netlist runs the smoke test from unknown values with its control outputs
+# checked from reset on.
+.PHONY: signoff
+
+signoff: $(addprefix equiv-,$(BUILDS)) $(addprefix gate-,$(BUILDS))
+
+equiv-%:
+	$(call EQUIV_RUN,ill_ste_$*,rtl/ill_ste_$*.f,$(BUILD)/pnr/$*/results/asap7/ill_ste_$*/base/6_final.v,$(BUILD)/synth/$*/stages,$(BUILD)/equiv/$*)
+
+gate-%:
+	@mkdir -p $(BUILD)/gate
+	@echo "gate: smoke test of the synthesized ill_ste_$*, log in $(BUILD)/gate/$*.log"
+	@test -f $(BUILD)/synth/$*/ill_ste_$*.v || { echo "gate: FAIL, run make synth first"; exit 1; }
+	$(GATE_SIM) $(BUILD)/synth/$*/ill_ste_$*.v $(MODEL_SRC) --top tb --seed 1 +SEED=1 \
+	  $(if $(filter bmode,$*),-DILL_TB_BMODE) +TEST=smoke >$(BUILD)/gate/$*.log 2>&1 || \
+	  { tail -20 $(BUILD)/gate/$*.log; echo "gate: FAIL, ill_ste_$*"; exit 1; }
+	@grep "^gate: \|^smoke: seed" $(BUILD)/gate/$*.log
+	@grep -q "^smoke: seed .*, PASS" $(BUILD)/gate/$*.log || \
+	  { echo "gate: FAIL, ill_ste_$* did not pass the smoke test"; exit 1; }
+	@grep -q "^gate: control outputs known on all" $(BUILD)/gate/$*.log || \
+	  { echo "gate: FAIL, ill_ste_$* printed no verdict on its control outputs"; exit 1; }
+	@echo "gate: PASS, ill_ste_$*"

@@ -1,0 +1,48 @@
+# Layout of the speckle-tracking engine on ASAP7
+
+# Build and its netlist
+# ILL_BUILD (rf or bmode) picks the build, and ILL_NETLIST names the
+# synthesized netlist of that build.
+ILL_BUILD ?= rf
+ILL_SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+export PLATFORM = asap7
+export DESIGN_NAME = ill_ste_$(ILL_BUILD)
+export DESIGN_NICKNAME = ill_ste_$(ILL_BUILD)
+export SYNTH_NETLIST_FILES = $(ILL_NETLIST)
+export SDC_FILE = $(abspath $(ILL_SYN_DIR)ill_ste_pnr.sdc)
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+
+# Memory macros
+ILL_MACROS = fakeram7_256x256 fakeram7_2048x39 fakeram7_64x256 \
+  fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(ILL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ILL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Room for the router in front of the macro pins
+# Every macro has its pins on a vertical edge, and the register files carry
+# a pin on nearly every M4 track of that edge. With rows up to 2 um from the
+# edge the router left spacing faults and shorts at those pins, so rows are
+# cut 5 um from the left and right of each macro.
+export MACRO_ROWS_HALO_X = 5
+
+# Reset timing
+# The reset false path of the SDC is removed when the clock tree is built,
+# so the reset tree is timed and repaired from then on.
+export PRE_CTS_TCL = $(abspath $(ILL_SYN_DIR)ill_ste_pnr_cts.tcl)
+
+# Sign-off figures
+export POST_FINAL_REPORT_TCL = $(abspath $(ILL_SYN_DIR)ill_ste_pnr_signoff.tcl)

@@ -1,0 +1,35 @@
+# Layout constraints of the speckle-tracking engine
+
+# Times are in picoseconds, the unit of the ASAP7 cell libraries.
+set clock_period 2780
+
+# Port budgets
+# Both buses are driven and captured by registers next to the engine. The
+# 500 ps maximum covers their clock-to-output or setup time and the wire to
+# the pins. The 50 ps minimum is the least time such a register holds its
+# old value after the edge, and hold is repaired against it.
+set port_max_delay 500
+set port_min_delay 50
+
+# Clock
+create_clock -name aclk -period $clock_period [get_ports aclk]
+
+# Data inputs and outputs
+set data_inputs [delete_from_list [all_inputs] [get_ports {aclk aresetn}]]
+set_input_delay -max $port_max_delay -clock aclk $data_inputs
+set_input_delay -min $port_min_delay -clock aclk $data_inputs
+set_output_delay -max $port_max_delay -clock aclk [all_outputs]
+set_output_delay -min $port_min_delay -clock aclk [all_outputs]
+
+# Reset
+# The synchronous reset reaches nearly every register and is one unbuffered
+# net until placement builds its tree, so its paths are cut until then to
+# keep that single net from steering placement. The hook run before clock
+# tree synthesis removes this exception, and every later step times and
+# repairs the reset at both corners.
+set_input_delay -max $port_max_delay -clock aclk [get_ports aresetn]
+set_input_delay -min $port_min_delay -clock aclk [get_ports aresetn]
+set_false_path -from [get_ports aresetn]
+
+# Design rules
+set_max_fanout 16 [current_design]
