@@ -75,11 +75,13 @@ module ill_gate_known_check (
 endmodule
 
 // Stand-in for the peak checker
-// The peak tests read a counter of the RTL checker by its hierarchical name,
-// and that checker cannot be bound into a netlist. This one keeps the name so
-// the test package elaborates, and its count stays zero.
+// The peak tests read a counter and two strobes of the RTL checker by name,
+// and that checker cannot be bound into a netlist. This one keeps the names so
+// the test package elaborates, and its count and strobes stay zero.
 module ill_gate_peak_stub;
   longint unsigned exact_pairs = 0;
+  logic group_accept = 1'b0;
+  logic peak_pop = 1'b0;
 endmodule
 
 bind ill_ste_peak ill_gate_peak_stub u_peak_checker ();
