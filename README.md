@@ -1,5 +1,7 @@
 # illadopsis-ste
 
+Release 1.0. The `VERSION` register reads 0x0100. Place and route does not close yet, and the bmode build misses its tracking target (known issues 1 and 10).
+
 illadopsis-ste is a speckle-tracking displacement and strain engine for cardiac ultrasound. It matches blocks of a reference frame against a search frame by normalized cross-correlation, coarse to fine over up to three pyramid levels, refines each peak to 1/256 sample and 1/256 line with parabolic fits, and fits a least-squares axial strain. Frames and results move over a 128-bit AXI4 master, and software drives the engine through a 32-bit AXI4-Lite register slave and one interrupt.
 
 Two builds come from one source: `ill_ste_rf` takes 16-bit signed RF and runs up to three levels, and `ill_ste_bmode` takes 8-bit log-compressed envelope and runs up to two.
@@ -33,15 +35,16 @@ Two builds come from one source: `ill_ste_rf` takes 16-bit signed RF and runs up
 
 ## Features
 
-- An 8-entry job queue with shadowed job registers and an entry check that rejects an illegal job with one of twelve status codes before it runs.
+- An 8-entry job queue with shadowed job registers, a `VERSION` register, and an entry check that rejects an illegal job with one of thirteen status codes before it runs.
 - Frames up to 512 lines by 8,192 samples, kernels of 8 to 256 samples by 1 to 15 lines, searches up to +/-64 samples by +/-8 lines, decimation by 1, 2, 4 or 8 at each level in any order.
 - Two-dimensional strided fetches with up to 16 reads outstanding, bursts that never cross 4 KB, unaligned line starts, and record writes with partial-beat strobes.
+- In the bmode build, removal of the local envelope mean over a window of 16 to 256 samples set per job, with fetches widened so that every sample gets the same mean in every tile.
 - A correlation array of 256 16-bit multipliers (16 lanes of 16) with sliding window energies and 48-bit accumulators, one pipeline with a single stall.
-- An exact divider-free argmax of C|C|/E with the zero-energy rule and ties to the smaller lag, and NCC of the peak and its four neighbours through a pipelined reciprocal square root.
+- An exact divider-free argmax of C|C|/E with the zero-energy rule and ties to the smaller lag, through a pipelined reduction tree, a running best once per group and a pipelined exact path for near ties, and NCC of the peak and its four neighbours through a pipelined reciprocal square root.
 - Axial and lateral parabolic fits to 1/256, a 3x3 median of each coarse field before it seeds the next level, and a masked least-squares strain over a window of 3 to 31 kernels.
 - An AXI error aborts the job with no byte written after the error, halts the queue and reports the failing address.
 
-The ports, registers, job fields, entry rules and records are specified in [doc/interface.rst](doc/interface.rst), every computed value bit for bit in [doc/specification.rst](doc/specification.rst), and the review of the architecture in [doc/design_review.rst](doc/design_review.rst). Software includes [sw/ill_ste_regs.h](sw/ill_ste_regs.h).
+The ports, registers, job fields, entry rules and records are specified in [doc/interface.rst](doc/interface.rst), every computed value bit for bit in [doc/specification.rst](doc/specification.rst), the verification plan in [doc/verification.rst](doc/verification.rst), and the review of the architecture in [doc/design_review.rst](doc/design_review.rst). Software includes [sw/ill_ste_regs.h](sw/ill_ste_regs.h).
 
 ## Running the checks
 
@@ -54,63 +57,75 @@ make lint test elab mutants coverage formal
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | The unit testbenches, every top-level test of `dv/tb/tests.list` against the C model, and the model's accuracy and tracking measurement with the double-path cross-check |
+| `make test` | The unit testbenches, every top-level test of `dv/tb/tests.list` against the C model, and the model's accuracy and tracking measurement with the double-path cross-check. Every target figure is checked, and a miss fails the target unless it is listed in `dv/tb/known_targets.list` |
 | `make elab` | Elaboration of both builds with no latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | The deliberate one-line faults of `dv/mutants.tsv`, each applied to a copy of the RTL and run against its tests |
-| `make coverage` | Line and branch coverage of the RTL under Verilator, with the cover points |
-| `make formal` | SymbiYosys proofs of the queue, FIFO and read-burst properties |
+| `make mutants` | The deliberate one-line faults of `dv/mutants.tsv`, each applied to a copy of the RTL and run against its tests, or proved equivalent with eqy |
+| `make coverage` | Line and branch coverage of the RTL under Verilator, with the cover points, failing on a cover point that is missed and not waived |
+| `make formal` | SymbiYosys proofs of the FIFO, job queue, job start, read requests, DMA abort, tile buffer ownership and record order |
 | `make synth` | Synthesis of both builds at the ASAP7 slow corner at 360 MHz, with a timing and area summary |
+| `make pnr` | Synthesis, then place and route of both builds on ASAP7 at 360 MHz with the stock OpenROAD flow scripts, and the layout figures. It runs outside CI |
+| `make signoff` | After `make pnr`: equivalence of each routed netlist with its RTL, and the smoke test on each synthesized netlist started from unknown values |
 
 The team's own tools (simulator, synthesis, place and route, equivalence) are named only in [tools/](tools/README.rst), which gives their versions and which step each runs. The C model needs a C11 compiler, and the cross-check needs Python with numpy and scipy.
 
 ## Measured results
 
-Each figure names the make target that measured it. Targets are the requirements' figures.
+Each figure names the make target that measured it. Targets are the requirements' figures, and a MISS is listed under known issues.
 
 | Figure | Target | rf | bmode | Measured by |
 |---|---|---|---|---|
-| Cycles per frame pair, reference job | at most 2.4 M | 1,159,162 | 761,185 (two levels, for comparison) | `make test` (`reference_job`) |
-| Correlation array busy, reference job | at least 70% | 99.3% | 99.2% | `make test` (`reference_job`) |
-| Cycles of levels 0, 1 and 2 | | 519,270, 398,079, 241,661 | 519,272, 241,761 | `make test` (`reference_job`) |
-| Displacement RMS against the double path | at most 0.02 sample | 0.00113 axial, 0.00110 lateral | 0.016 axial, 0.0011 lateral | `make test` (model check) |
-| Peak NCC error against the double path | at most 2^-10 | 1.5e-5 | 0.0291 (MISS) | `make test` (model check) |
-| Kernels within one sample of truth | at least 97% | 99.99%, and 100% in the six engine cases of `tracking_rtl` | 84.6% (MISS) | `make test` (model check, `tracking_rtl`) |
-| Mean strain error | at most 0.1 percentage point | 0.0000, and 0.0002 to 0.0042 on the engine | 0.0022 | `make test` (model check, `tracking_rtl`) |
-| Worst setup slack at 2.78 ns, slow corner, before layout | 0 or more | -44.0 ps (MISS, peak unit) | -20.9 ps (MISS, peak unit) | `make synth` |
-| Cells and area | | 463,311 cells, 127,495 um2 | 462,186 cells, 113,811 um2 | `make synth` |
-| Mutants caught | all, at most two waived | 28 of 30, 2 waived as equivalent | | `make mutants` |
-| RTL line and branch coverage, both builds together | 90% | 99.7% of lines, 99.2% of branches, no exclusions | | `make coverage` |
-| Cover points hit | | 18 of 20 | | `make coverage` |
-| Formal proofs | | 9 tasks pass: FIFO (unbounded at depths 2, 4 and 8, bounded at depth 12 for the RAM-backed FIFO), job queue and read requests (unbounded) | | `make formal` |
+| Cycles per frame pair, reference job | at most 2.4 M | 1,166,568 | 769,140 (two levels, for comparison) | `make test` (`reference_job`) |
+| Correlation array busy, reference job | at least 70% | 98.7% | 98.2% | `make test` (`reference_job`) |
+| Cycles of levels 0, 1 and 2 | | 526,660, 398,089, 241,667 | 526,855, 242,133 | `make test` (`reference_job`) |
+| Displacement RMS against the double path, inset grid, engine | at most 0.02 sample | 0.00114 axial, 0.00113 lateral | 0.00161 axial, 0.00269 lateral | `make test` (`accuracy_rtl`) |
+| Displacement RMS, full grid, engine | (printed beside) | 0.00113 axial, 0.00377 lateral | 0.00156 axial, 0.00396 lateral | `make test` (`accuracy_rtl`) |
+| Displacement RMS, model check, inset and full grid | at most 0.02 sample | 0.00114 and 0.00113 axial, 0.00113 and 0.00110 lateral | 0.00226 and 0.06075 (MISS, full grid) axial, 0.00112 and 0.00787 lateral | `make test` (model check) |
+| Peak NCC error against the double path | at most 2^-10 | 1.5e-5 engine and model | 1.5e-5 engine and model inset, 0.0649 model full grid (MISS) | `make test` (`accuracy_rtl`, model check) |
+| Kernels within one sample of truth | at least 97% | 100% in each of the six engine motions, 99.99% in the model check | 54.0% to 96.6% in the six engine motions, 84.99% in the model check (MISS) | `make test` (`tracking_rtl`, model check) |
+| Mean strain error | at most 0.1 percentage point | 0.0002 to 0.0042 on the engine, 0.0000 in the model check | up to 0.036 on the engine, 0.0045 in the model check | `make test` (`tracking_rtl`, model check) |
+| Peak unit on near ties, cycles per lag | the specification's worst case, 3.1 on full groups | 2.97 on full groups, 17.6 with one lag a row (peak unit span), 0.25 with no near tie | 2.18 on 8-line rows, 15.0 with one lag a row (peak unit span), 0.25 with no near tie | `make test` (`near_ties`) |
+| Worst setup slack at 2.78 ns, slow corner, before layout | 0 or more | +10.6 ps (correlation array), 0 failing endpoints | +24.0 ps (peak unit reciprocal square root), 0 failing endpoints | `make synth` |
+| Cells and area after synthesis | | 530,657 cells, 137,024 um2 (peak unit 173,917 cells, 26,309 um2) | 544,078 cells, 125,830 um2 (peak unit 174,462 cells, 26,296 um2) | `make synth` |
+| Layout at 2.78 ns, WC and BC corners, full size: router DRC violations | 0 | 304 (MISS) | 849 (MISS) | `make pnr` |
+| Layout: unrouted nets | 0 | some nets left unrouted (MISS), count not reported | 0 | `make pnr` |
+| Layout: area and utilization after routing | | 141,261 um2, 51% | 130,520 um2, 52% | `make pnr` |
+| Layout: worst setup and hold slack per corner | 0 or more | not measured (no parasitics, see known issues) | not measured (no parasitics, see known issues) | `make pnr` |
+| Routed netlist equal to its RTL | proved | undecided, on an earlier RTL | undecided, on an earlier RTL | `make signoff` |
+| Synthesized netlist, smoke test from unknown values | passes, control outputs known after reset | PASS, outputs known on all 3,026 cycles after reset | PASS, outputs known on all 3,164 cycles after reset | `make signoff` (`gate-rf`, `gate-bmode`) |
+| Mutants caught | all, at most two waived | 28 of 30 killed by their tests, 2 proved equivalent with eqy (m06 and m14), 0 not killed | | `make mutants` |
+| RTL line and branch coverage, both builds together | 90% | 99.8% of lines, 99.3% of branches, no exclusions | | `make coverage` |
+| Cover points hit | all | 20 of 20 | | `make coverage` |
+| Formal proofs | | 22 tasks pass: FIFO, job queue, job start, read requests, DMA abort and tile ownership unbounded, record order bounded to 22 and 15 cycles, and the RAM-backed FIFO at depth 64 bounded to 12 cycles | | `make formal` |
 
-The throughput figures come from a memory that answers reads after 40 cycles and write responses 20 cycles after the last beat, at one beat per cycle with no backpressure. Every record of every test matches the model bit for bit. In the model check, the double path uses the same geometry and integer peak search as the fixed-point path, with NCC and fits in double precision.
+The throughput figures come from a memory that answers reads after 40 cycles and write responses 20 cycles after the last beat, at one beat per cycle with no backpressure. The bmode jobs use a mean window of 64 samples. Every record of every test matches the model bit for bit. In the model check, the double path uses the same geometry and integer peak search as the fixed-point path, with NCC and fits in double precision. Accuracy and tracking targets are judged on an inset grid on which every kernel's true match lies inside the frame, and the full-grid figures are printed beside them (doc/verification.rst, Targets).
 
-The array is synthesized at full size (16 lanes of 16 multipliers) with the real macros: 12 fakeram7_256x256 tile buffers, 8 fakeram7_2048x39 field RAMs (4 in bmode) and 10 register files. Place and route has not been run and has no make target yet, so no figure here comes from a layout, and no layout at a reduced multiplier count exists.
+The array is synthesized and laid out at full size (16 lanes of 16 multipliers) with the real macros: 12 fakeram7_256x256 tile buffers, 8 fakeram7_2048x39 field RAMs (4 in bmode) and 10 register files. Place and route ran at full size from the same config and SDC, so no layout at a reduced multiplier count exists, and it does not close (known issue 10).
 
 ## Known issues
 
-Each line gives the issue and its reason. Tests marked `# known:` in the test lists run in `make test` and are reported without failing it.
+Each line gives the issue and its reason. Tests marked `# known:` in the test lists, and target misses listed in `dv/tb/known_targets.list`, run in `make test` and are reported without failing it.
 
-1. Timing: the peak unit misses 360 MHz before layout by 44.0 ps in rf and 20.9 ps in bmode (`make synth`), on its 32-bit mantissa multiplies (`u_prep` into `u_prep` and `u_cmp`). The mantissa was widened from 16 bits because smooth bmode data made nearly every comparison a near tie and slowed bmode jobs by up to 50 times. Two pipelining attempts made the slack worse, and the unit is left at its best figure.
-2. Accuracy in the engine test: `accuracy_rtl` (seed 51) misses the accuracy target with 0.0805 sample axial RMS, 0.0279 line lateral RMS and a peak NCC error of 0.0747. Two of 12,288 kernels in the deepest row, whose true match runs past the end of the frame, land on different peaks in the fixed-point and double paths because their coarse centres differ. The engine's records match the fixed-point model exactly, and the model check's fixed seeds meet the target.
-3. bmode tracking: on envelope data 84.6% of kernels land within one sample (target 97%), because the two motions with a fractional lateral shift (1.4 and -2.6 lines) track only about 54% of kernels. The bmode peak NCC error against the double path is 0.0291 (target 2^-10), from three low-NCC edge kernels whose coarse centres round differently.
-4. bmode strain on short columns: in `strain_windows` on the bmode build (seed 370, listed as known) two jobs miss the 0.1-point mean strain target on their own, W 5 with columns of 3 kernels (0.112 points) and W 31 with columns of 8 (0.128 points). The records match the model exactly, and the error over all the test's kernels is 0.007 points.
-5. Peak unit speed on near ties: the exact comparison takes about 20 cycles, so data on which nearly every pair of scores is a near tie runs at about 180 cycles per group instead of about 5. Results stay exact.
-6. `write_error_presented` on the bmode build (seed 24) fails because its stimulus does not land an error while a write beat is presented. It is kept in the list as a known issue.
-7. `read_error` reads the interrupt status before the completion register. When the abort lands between the two reads, the test misses the abort cause, which was seen once with a changed peak pipeline and not on the current design.
-8. Layout, gate-level simulation from unknown state and equivalence of a routed netlist have not been run, and `make pnr` does not exist yet. The reset tree is not timed before layout.
-9. The sequencer holds a 64-entry kernel queue (8.3 Kbit in register-file macros) beside the 64-entry descriptor FIFO, so planning can run two tiles ahead. The storage estimate of the architecture does not include it.
-10. No test lands a write error while a later write burst is part sent or still owes beats, so the cover points `write_error_burst_part_sent` and `write_error_beats_owed` are missed. The no-write-after-error rule for that case is checked by the DMA's assertions in every test but never exercised.
-11. The proof of the RAM-backed FIFO is bounded at depth 12, which leaves its drain-within-depth property vacuous at a depth of 64. Simulation checks that property on every FIFO instance. The read-request proof assumes lines of at most 16,384 bytes, the specification's limit, because a longer line would wrap the burst splitter's beat count.
+1. bmode tracking: on envelope data 54.0% to 96.6% of kernels land within one sample in the six engine motions of `tracking_rtl`, and 84.99% in the model check (target 97%). The motions with a fractional lateral shift (1.4 and -2.6 lines) track about 55%, and the others miss by about 3.5% with axial errors just over one sample. The envelope carries no carrier, so its axial speckle is about 24 samples long and a 64 by 5 kernel holds only a few independent speckle cells. A sub-line lateral shift lowers the correlation to about 0.73 and lets the broad peak wander by 1 to 2 samples. The fixed-point and double paths miss the same kernels, mean windows from 16 to 256 samples change the figure by at most 2% above M = 32, and the generator's lateral beam and envelope statistics agree with theory, so the cause is the data and the kernel size, not the arithmetic. The generator's motion, compression and SNR are kept as the requirements state them.
+2. bmode accuracy over the full reference grid in the model check: 0.06075 sample axial RMS and 0.0649 peak NCC error (targets 0.02 and 2^-10), from four kernels whose fine centres differ between the fixed-point and double paths. Three lie past the lateral edge of the frame, and one (case 0, kernel 2209) lies inside it, so on bmode the divergence is not confined to kernels whose true match leaves the frame. The inset-grid figures (0.00226 and 1.5e-5) and every engine figure meet the targets.
+3. `strain_windows` on the bmode build (seed 370, listed as known) fails in 11 of its 15 jobs with a zeroed band, worst 1.36 points at W 31. The mean window spreads each zero band of frame A into the kernels beside it, which are then no longer near zero energy, pass the NCC mask and carry displacement errors of about 25 samples. Jobs without a band stay within 0.06 points, and every record matches the model.
+4. Peak unit speed on near ties: a near tie holds the search for 8 cycles, so data on which nearly every comparison is a near tie runs at up to 3.1 cycles per lag on rows of full groups and up to 18 cycles per lag with one lag a row, against 0.25 with no near tie. In `near_ties` the one-lag-a-row rf job measures 17.6 cycles per lag over the peak unit's span and 18.16 by `JOB_CYCLES`, which also counts the first fill and the record writes. Rows of a single group stall for about 10 cycles each on the decision latency. Results stay exact.
+5. bmode mean window of 256 samples: each fetched line spends 32 cycles in the mean stage before its first output, so at D = 1 the fills no longer hide behind compute (the bmode reference job at M = 256 took 791,693 cycles and 95.4% busy in a run before the last change to the mean stage). A fill also waits for the mean stage to be idle. The mean stage's 2,048-bit delay line is built from flip-flops.
+6. Timing margins before layout are small: +10.6 ps in rf, on the correlation array's lane multipliers, and +24.0 ps in bmode, on the peak unit's reciprocal square root (`make synth`).
+7. The record-order proofs are bounded (22 cycles for the strain estimator and 15 for the record writer, columns of up to 3 kernels), the RAM-backed FIFO with the real wrapper at a depth of 64 is proved for 12 cycles (unbounded at depths 4 and 8 with a model of the wrapper), the progress proof covers only the start of a job, and the tile ownership proof models the kernel descriptor stage and the pyramid writer by their rules. Simulation checks the same properties in every test.
+8. The simulator and Verilator draw different random streams from one seed, so a seed does not reproduce the same case in both. `accuracy_rtl` draws the frames of its second and third cases after the first job completes, so its data changes when the engine's cycle counts change.
+9. The DMA read splitter wraps above 16,384 bytes per line, the specification's limit, which the sequencer never exceeds.
+10. Layout does not close. On the final RTL the router leaves 304 DRC violations in rf, where detailed routing also stops with nets unrouted, and 849 in bmode with every net routed. Nearly all of them are on metal 4 among the peak unit's nets (812 of 849 in bmode, 292 of 304 in rf), and in the earlier layouts every violation was at the pin edges of the peak unit's fakeregfile_128x64 macros, whose pins sit between the macro's own supply rails. Parasitic extraction then refuses the routed layout (213 shorts in bmode), so the flow writes no sign-off timing report or GDS, and `make pnr` fails. On an earlier RTL, before the peak comparison path was redesigned, the same flow left 575 violations in rf and 263 in bmode. A full 2 um halo on every side of each macro and rows cut 5 um from each macro's sides did not remove them. After these two attempts the layout is left with the figures above. A fixed placement of the peak unit's register files, or a wider macro halo than the required 2 um, is the next step. The hold repair of the earlier layouts inserted about 16,000 buffers in rf, mostly on the reset and the inputs, and the macros' timing libraries have one view for both corners.
+11. Equivalence of the routed netlists was not decided: on the earlier RTL the checker stopped at its budget with 46,539 points open in rf (2,400 s) and 24,126 in bmode (1,500 s). A proof unit by unit was not possible as set up, because the synthesized units have bit-blasted and pruned ports and the routed netlist is flat. The final RTL's layout was not proved, because it has no clean routed netlist.
+12. The gate-level check runs the smoke test only, with a stand-in for the peak unit's checker.
 
 ## Repository
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | The RTL, the shared header `ill_ste_defs.vh`, the generated seed table and the file lists `ill_ste_rf.f` and `ill_ste_bmode.f` |
-| `dv/` | Top-level testbench, unit testbenches, bound checkers, the C model and speckle generator, macro models, formal harnesses and the mutant table |
-| `doc/` | Interface, specification and design review |
-| `syn/` | Timing constraints |
+| `dv/` | Top-level testbench and its known target misses, unit testbenches, bound checkers, the C model and speckle generator, macro models, formal harnesses and equivalence proofs, the gate-level checks and the mutant table |
+| `doc/` | Interface, specification, verification plan and design review |
+| `syn/` | Synthesis constraints, and the layout config, constraints and flow hooks |
 | `sw/` | Register header |
-| `scripts/` | Test runner, mutant script, seed-table generator and the double-path cross-check |
+| `scripts/` | Test runner, coverage report, mutant script, seed-table generator, the double-path cross-check and the layout report reader |
 | `tools/` | Everything that names the team's tools |
