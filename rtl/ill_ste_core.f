@@ -36,6 +36,7 @@ rtl/ill_ste_peak.v
 rtl/ill_ste_peak_prep.v
 rtl/ill_ste_peak_cmp.v
 rtl/ill_ste_peak_exact.v
+rtl/ill_ste_csa_reduce.v
 rtl/ill_ste_peak_tree.v
 rtl/ill_ste_peak_best.v
 rtl/ill_ste_peak_ring.v

@@ -191,28 +191,6 @@ module ill_ste_peak_cmp #(
     end
   endfunction
 
-  // Reduce the rows to a sum and a carry row. Each step takes the three
-  // oldest rows and queues their sum and carry.
-  function [2*SUM_W-1:0] reduce;
-    input [ROWS*SUM_W-1:0] rows;
-    reg [(3*ROWS-4)*SUM_W-1:0] queue;
-    reg [SUM_W-1:0] a;
-    reg [SUM_W-1:0] b;
-    reg [SUM_W-1:0] c;
-    integer step;
-    begin
-      queue[ROWS*SUM_W-1:0] = rows;
-      for (step = 0; step < ROWS - 2; step = step + 1) begin
-        a = queue[(3*step)*SUM_W+:SUM_W];
-        b = queue[(3*step+1)*SUM_W+:SUM_W];
-        c = queue[(3*step+2)*SUM_W+:SUM_W];
-        queue[(ROWS+2*step)*SUM_W+:SUM_W] = a ^ b ^ c;
-        queue[(ROWS+2*step+1)*SUM_W+:SUM_W] = ((a & b) | (a & c) | (b & c)) << 1;
-      end
-      reduce = queue[(3*ROWS-6)*SUM_W+:2*SUM_W];
-    end
-  endfunction
-
   // Decide by legality, class and equal operands
   always @(*) begin
     x_rank = class_rank(x_class);
@@ -252,7 +230,15 @@ module ill_ste_peak_cmp #(
   end
 
   // Subtract the aligned products in carry-save form
-  wire [2*SUM_W-1:0] save_all = reduce(difference_rows(p_parts_x_reg, p_parts_y_reg));
+  wire [2*SUM_W-1:0] save_all;
+
+  ill_ste_csa_reduce #(
+      .ROWS (ROWS),
+      .WIDTH(SUM_W)
+  ) u_difference_reduce (
+      .rows(difference_rows(p_parts_x_reg, p_parts_y_reg)),
+      .reduced(save_all)
+  );
 
   always @(posedge clk) begin
     if (advance) begin

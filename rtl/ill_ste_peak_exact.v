@@ -150,9 +150,11 @@ module ill_ste_peak_exact #(
     end
   endfunction
 
+  localparam CROSS_ROWS = 2 * CROSS_PARTS + 1;
+
   // Place both cross products in rows, the second one negated. Its
   // inverted rows need one added per row, which the last row carries.
-  function [(2*CROSS_PARTS+1)*DIFF_W-1:0] cross_rows;
+  function [CROSS_ROWS*DIFF_W-1:0] cross_rows;
     input [CROSS_PARTS*PART_W-1:0] x_parts;
     input [CROSS_PARTS*PART_W-1:0] y_parts;
     integer i;
@@ -172,50 +174,6 @@ module ill_ste_peak_exact #(
     end
   endfunction
 
-  // Reduce the square rows to a sum and a carry row. Each step takes the
-  // three oldest rows and queues their sum and carry.
-  function [2*SQUARE_W-1:0] square_reduce;
-    input [SQUARE_PARTS*SQUARE_W-1:0] rows;
-    reg [(3*SQUARE_PARTS-4)*SQUARE_W-1:0] queue;
-    reg [SQUARE_W-1:0] a;
-    reg [SQUARE_W-1:0] b;
-    reg [SQUARE_W-1:0] c;
-    integer step;
-    begin
-      queue[SQUARE_PARTS*SQUARE_W-1:0] = rows;
-      for (step = 0; step < SQUARE_PARTS - 2; step = step + 1) begin
-        a = queue[(3*step)*SQUARE_W+:SQUARE_W];
-        b = queue[(3*step+1)*SQUARE_W+:SQUARE_W];
-        c = queue[(3*step+2)*SQUARE_W+:SQUARE_W];
-        queue[(SQUARE_PARTS+2*step)*SQUARE_W+:SQUARE_W] = a ^ b ^ c;
-        queue[(SQUARE_PARTS+2*step+1)*SQUARE_W+:SQUARE_W] = ((a & b) | (a & c) | (b & c)) << 1;
-      end
-      square_reduce = queue[(3*SQUARE_PARTS-6)*SQUARE_W+:2*SQUARE_W];
-    end
-  endfunction
-
-  // Reduce the cross rows the same way
-  localparam CROSS_ROWS = 2 * CROSS_PARTS + 1;
-
-  function [2*DIFF_W-1:0] cross_reduce;
-    input [CROSS_ROWS*DIFF_W-1:0] rows;
-    reg [(3*CROSS_ROWS-4)*DIFF_W-1:0] queue;
-    reg [DIFF_W-1:0] a;
-    reg [DIFF_W-1:0] b;
-    reg [DIFF_W-1:0] c;
-    integer step;
-    begin
-      queue[CROSS_ROWS*DIFF_W-1:0] = rows;
-      for (step = 0; step < CROSS_ROWS - 2; step = step + 1) begin
-        a = queue[(3*step)*DIFF_W+:DIFF_W];
-        b = queue[(3*step+1)*DIFF_W+:DIFF_W];
-        c = queue[(3*step+2)*DIFF_W+:DIFF_W];
-        queue[(CROSS_ROWS+2*step)*DIFF_W+:DIFF_W] = a ^ b ^ c;
-        queue[(CROSS_ROWS+2*step+1)*DIFF_W+:DIFF_W] = ((a & b) | (a & c) | (b & c)) << 1;
-      end
-      cross_reduce = queue[(3*CROSS_ROWS-6)*DIFF_W+:2*DIFF_W];
-    end
-  endfunction
 
   // Track the nodes in flight
   always @(posedge clk) begin
@@ -270,8 +228,24 @@ module ill_ste_peak_exact #(
   end
 
   // Reduce each square to two rows
-  wire [2*SQUARE_W-1:0] x_square_rows = square_reduce(square_rows(sp_x_parts_reg));
-  wire [2*SQUARE_W-1:0] y_square_rows = square_reduce(square_rows(sp_y_parts_reg));
+  wire [2*SQUARE_W-1:0] x_square_rows;
+  wire [2*SQUARE_W-1:0] y_square_rows;
+
+  ill_ste_csa_reduce #(
+      .ROWS (SQUARE_PARTS),
+      .WIDTH(SQUARE_W)
+  ) u_x_square_reduce (
+      .rows(square_rows(sp_x_parts_reg)),
+      .reduced(x_square_rows)
+  );
+
+  ill_ste_csa_reduce #(
+      .ROWS (SQUARE_PARTS),
+      .WIDTH(SQUARE_W)
+  ) u_y_square_reduce (
+      .rows(square_rows(sp_y_parts_reg)),
+      .reduced(y_square_rows)
+  );
 
   always @(posedge clk) begin
     if (sp_valid_reg) begin
@@ -306,7 +280,15 @@ module ill_ste_peak_exact #(
   end
 
   // Reduce the difference of the cross products to two rows
-  wire [2*DIFF_W-1:0] diff_rows = cross_reduce(cross_rows(cp_x_parts_reg, cp_y_parts_reg));
+  wire [2*DIFF_W-1:0] diff_rows;
+
+  ill_ste_csa_reduce #(
+      .ROWS (CROSS_ROWS),
+      .WIDTH(DIFF_W)
+  ) u_difference_reduce (
+      .rows(cross_rows(cp_x_parts_reg, cp_y_parts_reg)),
+      .reduced(diff_rows)
+  );
 
   always @(posedge clk) begin
     if (cp_valid_reg) begin

@@ -25,7 +25,7 @@ UNITS = {
     "corr": ["rtl/ill_ste_corr.v", "rtl/ill_ste_corr_ctrl.v", "rtl/ill_ste_corr_align.v",
              "rtl/ill_ste_corr_lane.v", "rtl/ill_ste_corr_energy.v", "rtl/ill_ste_corr_outbuf.v"],
     "peak": ["rtl/ill_ste_peak.v", "rtl/ill_ste_peak_prep.v", "rtl/ill_ste_peak_cmp.v", "rtl/ill_ste_peak_exact.v",
-             "rtl/ill_ste_peak_tree.v", "rtl/ill_ste_peak_best.v",
+             "rtl/ill_ste_peak_tree.v", "rtl/ill_ste_peak_best.v", "rtl/ill_ste_csa_reduce.v",
              "rtl/ill_ste_peak_ring.v", "rtl/ill_ste_peak_nbr.v", "rtl/ill_ste_peak_ncc.v", "rtl/ill_ste_rsqrt.v"],
     "subpix": ["rtl/ill_ste_subpix.v"],
     "seq": ["rtl/ill_ste_seq.v", "rtl/ill_ste_seq_job.v", "rtl/ill_ste_seq_geom.v",
