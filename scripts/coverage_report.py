@@ -155,14 +155,8 @@ def run_one(test, binary, args):
         command.append("+verilator+rand+reset+2")
     command += test["plusargs"]
     start = time.time()
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=TIME_LIMIT, cwd=work)
-        text, code = result.stdout + result.stderr, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        text, code = (expired.stdout or b"").decode(errors="replace") + "\nTIME-OUT\n", 124
     test_log = os.path.join(work, "sim.log")
-    with open(test_log, "w") as handle:
-        handle.write(" ".join(shlex.quote(word) for word in command) + "\n" + text)
+    text, code = run_tests.run_logged(command, test_log, TIME_LIMIT, cwd=work)
     passed = (code == 0 and re.search(r"^\s*\d+ passed, 0 failed", text, re.M) is not None
               and "%Error" not in text and os.path.exists(data))
     return test, passed, time.time() - start, test_log, data

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import glob
 import os
 import re
 import shutil
@@ -193,6 +194,11 @@ def run_one(row, args):
     if "BUILD-ERROR" in log:
         return row, "build-error", "mutated copy does not build"
     if result.returncode != 0:
+        # A test stopped by the wall clock is no kill; a failure of any other test of the row is
+        failed = [path for path in glob.glob(os.path.join(work, "build", "tests", "*", "sim.log"))
+                  if not re.search(r"^\s*\d+ passed, 0 failed", open(path, errors="replace").read(), re.M)]
+        if failed and all("TIME-OUT after" in open(path, errors="replace").read() for path in failed):
+            return row, "time-out", "stopped by the wall-clock limit, which is no kill"
         return row, "killed", ""
     return row, "survived", ""
 

@@ -7,14 +7,24 @@ import math
 import os
 import re
 import shlex
+import collections
 import subprocess
 import sys
+import threading
 import time
 
 TESTS = ["dv/unit/tests.list", "dv/tb/tests.list"]
 DEFAULT_FILES = "dv/tb/tb.f"
 DEFAULT_TOP = "tb"
 TIME_LIMIT = 1800
+# A failing run can print one checker message a cycle for millions of cycles. Its log keeps the first
+# LOG_HEAD_BYTES and the last LOG_TAIL_LINES lines, and the run is stopped once ERROR_LIMIT messages have been
+# printed: the test has failed at its first one. Only messages of a running simulation count (they carry its
+# time), so a build that fails with many messages stays a build error.
+LOG_HEAD_BYTES = 2 << 20
+LOG_TAIL_LINES = 400
+ERROR_LIMIT = 200
+ERROR_LINE = re.compile(r"^\s*Time: \d+\s+Scope:|^\[\d+\] %Error")
 BMODE_DEFINE = "ILL_TB_BMODE"
 
 # Target figures by group, in the order of the summary table
@@ -95,8 +105,55 @@ def flatten(list_path, rtl_root, out):
                 index += 1
 
 
+def run_logged(command, log_path, time_limit, cwd=None):
+    """Run a simulation, write its log with the command on the first line, and return (kept text, exit code).
+
+    Returns 124 for a wall-clock time-out and 125 when the run was stopped after ERROR_LIMIT error messages;
+    both are failures, and the log says which it was.
+    """
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               errors="replace", cwd=cwd)
+    timed_out = threading.Event()
+
+    def expire():
+        timed_out.set()
+        process.kill()
+
+    timer = threading.Timer(time_limit, expire)
+    timer.start()
+    head, head_bytes, tail, dropped, errors, stopped = [], 0, collections.deque(maxlen=LOG_TAIL_LINES), 0, 0, False
+    try:
+        for line in process.stdout:
+            if ERROR_LINE.match(line):
+                errors += 1
+            if head_bytes < LOG_HEAD_BYTES:
+                head.append(line)
+                head_bytes += len(line)
+            else:
+                if len(tail) == tail.maxlen:
+                    dropped += 1
+                tail.append(line)
+            if errors > ERROR_LIMIT and not stopped:
+                stopped = True
+                process.kill()
+        code = process.wait()
+    finally:
+        timer.cancel()
+    text = "".join(head)
+    if dropped:
+        text += f"... {dropped} lines of this run's output are not kept ...\n"
+    text += "".join(tail)
+    if timed_out.is_set():
+        text, code = text + f"\nTIME-OUT after {time_limit} s\n", 124
+    elif stopped:
+        text, code = text + f"\nFAIL: stopped after {ERROR_LIMIT} error messages\n", 125
+    with open(log_path, "w") as handle:
+        handle.write(" ".join(shlex.quote(word) for word in command) + "\n" + text)
+    return text, code
+
+
 def run_test(test, args):
-    tag = f"{test['name']}_{test['seed']}"
+    tag = f"{test['name']}_{test['seed']}" + ("_bmode" if BMODE_DEFINE in test["defines"] else "")
     work = os.path.join(args.build, "tests", tag)
     os.makedirs(work, exist_ok=True)
     words = []
@@ -112,14 +169,8 @@ def run_test(test, args):
         command += shlex.split(args.random_start.replace("SEED", test["seed"]))
     command += test["plusargs"]
     start = time.time()
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=TIME_LIMIT)
-        log, code = result.stdout + result.stderr, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        log, code = (expired.stdout or b"").decode(errors="replace") + "\nTIME-OUT\n", 124
+    log, code = run_logged(command, os.path.join(work, "sim.log"), TIME_LIMIT)
     seconds = time.time() - start
-    with open(os.path.join(work, "sim.log"), "w") as handle:
-        handle.write(" ".join(shlex.quote(word) for word in command) + "\n" + log)
     build_error = code != 0 and not re.search(r"^\s*(TEST|PASS|FAIL|\d+ passed)", log, re.M) and \
         re.search(r"error", log, re.I) and not re.search(r"\$error|Assertion|ASSERT|FAIL", log)
     passed = code == 0 and re.search(r"^\s*\d+ passed, 0 failed", log, re.M) is not None
@@ -288,10 +339,11 @@ def main():
     parser.add_argument("--rtl-root", default="")
     parser.add_argument("--only", default="")
     parser.add_argument("--no-targets", action="store_true")
+    parser.add_argument("--list", action="append", default=[], help="test list to run in place of the project's")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
 
-    tests = [test for path in TESTS for test in parse_list(path)]
+    tests = [test for path in (args.list or TESTS) for test in parse_list(path)]
     if args.only:
         tests = [test for test in tests if test["name"] in args.only.split(",")]
         if not tests:
