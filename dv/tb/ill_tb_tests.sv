@@ -2127,6 +2127,9 @@ package ill_tb_env_pkg;
 `include "ill_tb_tests_strain.svh"
 `include "ill_tb_tests_peak.svh"
 `include "ill_tb_tests_bmode.svh"
+`include "ill_tb_tests_regs.svh"
+`include "ill_tb_tests_dma.svh"
+`include "ill_tb_tests_geom.svh"
 
     // ------------------------------------------------------------------
     // Run the selected test
@@ -2177,6 +2180,9 @@ package ill_tb_env_pkg;
           run_peak_test(found);
           if (!found) run_bmode_test(found);
           if (!found) run_error_test(found);
+          if (!found) run_regs_test(found);
+          if (!found) run_dma_test(found);
+          if (!found) run_geom_test(found);
           if (!found) begin
             failed++;
             $error("unknown test '%s'", test_name);

@@ -1,0 +1,8 @@
+    // Memory master tests
+
+    task run_dma_test(output bit found);
+      found = 1'b1;
+      case (test_name)
+        default: found = 1'b0;
+      endcase
+    endtask

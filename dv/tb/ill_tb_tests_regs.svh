@@ -1,0 +1,8 @@
+    // Register slave tests
+
+    task run_regs_test(output bit found);
+      found = 1'b1;
+      case (test_name)
+        default: found = 1'b0;
+      endcase
+    endtask
