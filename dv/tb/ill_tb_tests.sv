@@ -2130,6 +2130,7 @@ package ill_tb_env_pkg;
 `include "ill_tb_tests_regs.svh"
 `include "ill_tb_tests_dma.svh"
 `include "ill_tb_tests_geom.svh"
+`include "ill_tb_tests_fits.svh"
 
     // ------------------------------------------------------------------
     // Run the selected test
@@ -2183,6 +2184,7 @@ package ill_tb_env_pkg;
           if (!found) run_regs_test(found);
           if (!found) run_dma_test(found);
           if (!found) run_geom_test(found);
+          if (!found) run_fits_test(found);
           if (!found) begin
             failed++;
             $error("unknown test '%s'", test_name);
