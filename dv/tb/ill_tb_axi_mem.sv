@@ -53,6 +53,7 @@ module ill_tb_axi_mem
     int beat;
     longint ready_cycle;
     logic [1:0] resp;
+    int error_beat;
   } read_burst_t;
 
   typedef struct {
@@ -92,6 +93,44 @@ module ill_tb_axi_mem
 
   // Request order in the shared mode, 1 for a write burst
   bit order_queue[$];
+
+  // Single-beat read errors: 1 fails a middle beat and 2 the last beat of the first read burst of at least three
+  // beats after error_beat_after bursts, and error_beat_addr fails the first beat read at that address
+  int error_beat_pick = 0;
+  int error_beat_after = 0;
+  longint unsigned error_beat_addr = 0;
+
+  // Response given to every read beat and write response loaded after the first error, 0 for none
+  logic [1:0] error_follow_resp = 2'b00;
+
+  // A failing write response waits until a read burst is outstanding
+  bit error_b_after_read = 1'b0;
+  longint error_b_wait_since = 0;
+
+  // A failing read beat waits until a read address of the master waits for ready, and a failing write response
+  // until a write address does. The tests hold the address channel to make this happen.
+  bit error_waits_for_request = 1'b0;
+  bit hold_write_addresses = 1'b0;
+  longint error_request_wait_since = 0;
+  bit error_ar_pending = 1'b0;
+  bit error_aw_pending = 1'b0;
+
+  // Channel holds set by the tests, and a slave that waits for write data before it takes the address
+  bit hold_read_data = 1'b0;
+  bit hold_write_data = 1'b0;
+  bit hold_write_responses = 1'b0;
+  bit aw_after_w = 1'b0;
+
+  // Observations for the memory master tests
+  int error_beat_index = -1;
+  int error_burst_beats = 0;
+  int follow_read_errors = 0;
+  int follow_write_errors = 0;
+  int w_beats_before_aw = 0;
+  int aw_after_w_releases = 0;
+  longint aw_wait_since = 0;
+  bit read_part_returned = 1'b0;
+  int responses_waiting = 0;
 
   // Channel tracking
   bit ar_waiting = 1'b0;
@@ -268,6 +307,7 @@ module ill_tb_axi_mem
     bit read_turn;
     bit write_turn;
     bit error_waiting;
+    bit read_error_held;
     bit part_sent;
     bit response_go;
 
@@ -283,7 +323,15 @@ module ill_tb_axi_mem
       // Read responses taken
       if (m_axi_rvalid && m_axi_rready) begin
         ctrl.read_beats++;
+        if ((m_axi_rresp != RESP_OKAY) && !ctrl.error_seen) begin
+          error_beat_index = read_queue[0].beat;
+          error_burst_beats = read_queue[0].len + 1;
+        end
         if (m_axi_rresp != RESP_OKAY) note_error(1'b0, m_axi_rresp, read_queue[0].addr);
+        if ((m_axi_rresp != RESP_OKAY) && (ctrl.error_cycle == ctrl.cycle)) begin
+          error_ar_pending = m_axi_arvalid && !m_axi_arready;
+          error_aw_pending = m_axi_awvalid && !m_axi_awready;
+        end
         read_queue[0].beat++;
         r_present = 1'b0;
         if (read_queue[0].beat > read_queue[0].len) begin
@@ -296,6 +344,10 @@ module ill_tb_axi_mem
       // Write responses taken
       if (m_axi_bvalid && m_axi_bready) begin
         if (m_axi_bresp != RESP_OKAY) note_error(1'b1, m_axi_bresp, response_queue[0].addr);
+        if ((m_axi_bresp != RESP_OKAY) && (ctrl.error_cycle == ctrl.cycle)) begin
+          error_ar_pending = m_axi_arvalid && !m_axi_arready;
+          error_aw_pending = m_axi_awvalid && !m_axi_awready;
+        end
         void'(response_queue.pop_front());
         ctrl.writes_outstanding--;
         b_present = 1'b0;
@@ -335,6 +387,20 @@ module ill_tb_axi_mem
         read_burst.resp = RESP_OKAY;
         if ((ctrl.error_read_burst != 0) && (ctrl.read_bursts == ctrl.error_read_burst)) read_burst.resp = ctrl.error_resp;
         if (ctrl.error_range_read && in_error_range(read_burst.addr, read_burst.len)) read_burst.resp = ctrl.error_resp;
+        read_burst.error_beat = -1;
+        if ((error_beat_addr != 0) && (error_beat_addr >= read_burst.addr) &&
+            (error_beat_addr < read_burst.addr + longint'(BEAT_BYTES * (read_burst.len + 1)))) begin
+          read_burst.error_beat = int'((error_beat_addr - read_burst.addr) / BEAT_BYTES);
+          error_beat_addr = 0;
+        end
+        if ((error_beat_pick != 0) && (ctrl.read_bursts > error_beat_after) && (read_burst.len >= 2)) begin
+          read_burst.error_beat = (error_beat_pick == 1) ? (read_burst.len + 1) / 2 : read_burst.len;
+          error_beat_pick = 0;
+        end
+        if (read_burst.error_beat >= 0) begin
+          $display("axi: cycle %0d: beat %0d of the %0d-beat read burst at %h will fail", ctrl.cycle,
+                   read_burst.error_beat, read_burst.len + 1, read_burst.addr);
+        end
         read_queue.push_back(read_burst);
         if (ctrl.shared_queue) begin
           foreach (order_queue[i]) begin
@@ -404,6 +470,12 @@ module ill_tb_axi_mem
           protocol_error($sformatf("write beat with strobes %h presented after the error at cycle %0d", m_axi_wstrb,
                                    ctrl.error_cycle));
         end
+        begin
+          int claimed;
+          claimed = -write_buffer.size();
+          foreach (write_queue[i]) claimed += write_queue[i].len + 1 - write_queue[i].beat;
+          if (claimed <= 0) w_beats_before_aw++;
+        end
         beat.data = m_axi_wdata;
         beat.strb = m_axi_wstrb;
         beat.last = m_axi_wlast;
@@ -439,8 +511,20 @@ module ill_tb_axi_mem
       if (!r_present && (read_queue.size() > 0) && (read_queue[0].ready_cycle <= ctrl.cycle) && !read_turn) begin
         ctrl.read_cycles_held++;
       end
-      if (!r_present && read_turn && (read_queue.size() > 0) && (read_queue[0].ready_cycle <= ctrl.cycle) &&
-          chance(ctrl.r_valid_percent)) begin
+      read_error_held = 1'b0;
+      if (error_waits_for_request && !ctrl.error_seen && !r_present && (read_queue.size() > 0) &&
+          ((read_queue[0].resp != RESP_OKAY) || (read_queue[0].beat == read_queue[0].error_beat))) begin
+        if (error_request_wait_since == 0) error_request_wait_since = ctrl.cycle;
+        read_error_held = !ar_waiting;
+        if (ctrl.cycle > error_request_wait_since + CASE_WAIT_CYCLES) begin
+          $display("axi: cycle %0d: no address waited in %0d cycles, read error given anyway", ctrl.cycle,
+                   CASE_WAIT_CYCLES);
+          error_waits_for_request = 1'b0;
+          read_error_held = 1'b0;
+        end
+      end
+      if (!r_present && read_turn && !hold_read_data && !read_error_held && (read_queue.size() > 0) &&
+          (read_queue[0].ready_cycle <= ctrl.cycle) && chance(ctrl.r_valid_percent)) begin
         // Fail a read burst that starts while a write burst is part-sent
         if (ctrl.error_read_on_open_write && (read_queue[0].beat == 0) && (write_queue.size() > 0) &&
             (write_queue[0].beat > 0)) begin
@@ -448,6 +532,11 @@ module ill_tb_axi_mem
           ctrl.error_read_on_open_write = 1'b0;
         end
         read_burst = read_queue[0];
+        if (read_burst.beat == read_burst.error_beat) read_burst.resp = ctrl.error_resp;
+        if ((error_follow_resp != RESP_OKAY) && ctrl.error_seen && (ctrl.cycle > ctrl.error_cycle)) begin
+          read_burst.resp = error_follow_resp;
+          follow_read_errors++;
+        end
         if (read_burst.resp == RESP_OKAY) begin
           ste_mem_read_beat(read_burst.addr + longint'(BEAT_BYTES * read_burst.beat), data);
         end else begin
@@ -460,6 +549,7 @@ module ill_tb_axi_mem
         r_present = 1'b1;
       end
       m_axi_rvalid <= r_present;
+      read_part_returned = (read_queue.size() > 0) && (read_queue[0].beat > 0);
 
       // With a write data hold armed, an error response waits until a later burst is part-sent and its next beat
       // is presented and held. The hold then lasts error_w_hold cycles past the error.
@@ -484,14 +574,45 @@ module ill_tb_axi_mem
         end
       end
 
+      // Hold a failing write response until a read burst is outstanding, or give up after a long wait
+      if (error_b_after_read && !ctrl.error_seen && (response_queue.size() > 0) &&
+          (response_queue[0].resp != RESP_OKAY) && (response_queue[0].ready_cycle <= ctrl.cycle)) begin
+        if (error_b_wait_since == 0) error_b_wait_since = ctrl.cycle;
+        if (ctrl.reads_outstanding == 0) response_go = 1'b0;
+        if (ctrl.cycle > error_b_wait_since + CASE_WAIT_CYCLES) begin
+          $display("axi: cycle %0d: no read burst outstanding in %0d cycles, write error response given anyway",
+                   ctrl.cycle, CASE_WAIT_CYCLES);
+          response_go = 1'b1;
+          error_b_after_read = 1'b0;
+        end
+      end
+
+      // Hold a failing write response until an address waits for ready
+      if (error_waits_for_request && !ctrl.error_seen && !b_present && (response_queue.size() > 0) &&
+          (response_queue[0].resp != RESP_OKAY) && (response_queue[0].ready_cycle <= ctrl.cycle)) begin
+        if (error_request_wait_since == 0) error_request_wait_since = ctrl.cycle;
+        if (!aw_waiting) response_go = 1'b0;
+        if (ctrl.cycle > error_request_wait_since + CASE_WAIT_CYCLES) begin
+          $display("axi: cycle %0d: no address waited in %0d cycles, write error response given anyway", ctrl.cycle,
+                   CASE_WAIT_CYCLES);
+          error_waits_for_request = 1'b0;
+          response_go = 1'b1;
+        end
+      end
+
       // Next write response
-      if (!b_present && response_go && (response_queue.size() > 0) && (response_queue[0].ready_cycle <= ctrl.cycle) &&
-          chance(ctrl.b_valid_percent)) begin
+      if (!b_present && response_go && !hold_write_responses && (response_queue.size() > 0) &&
+          (response_queue[0].ready_cycle <= ctrl.cycle) && chance(ctrl.b_valid_percent)) begin
         m_axi_bresp <= response_queue[0].resp;
+        if ((error_follow_resp != RESP_OKAY) && ctrl.error_seen && (ctrl.cycle > ctrl.error_cycle)) begin
+          m_axi_bresp <= error_follow_resp;
+          follow_write_errors++;
+        end
         m_axi_bid <= 4'd0;
         b_present = 1'b1;
       end
       m_axi_bvalid <= b_present;
+      responses_waiting = response_queue.size();
       if (w_hold_for_error && ctrl.error_seen && (ctrl.cycle > ctrl.error_cycle + longint'(ctrl.error_w_hold))) begin
         w_hold_for_error = 1'b0;
       end
@@ -507,13 +628,27 @@ module ill_tb_axi_mem
       // Ready for the next ctrl.cycle
       write_stalled = ctrl.hold_writes || (ctrl.cycle < ctrl.write_stall_until);
       m_axi_arready <= !ctrl.hold_reads && chance(ctrl.ar_ready_percent);
-      m_axi_awready <= !write_stalled && chance(ctrl.aw_ready_percent);
+      m_axi_awready <= !write_stalled && chance(ctrl.aw_ready_percent) && (!aw_after_w || (write_buffer.size() > 0)) &&
+          !hold_write_addresses;
+
+      // A slave that waits for write data gives up after a long wait, so the test fails rather than hangs
+      if (aw_after_w && m_axi_awvalid && !m_axi_awready && (write_buffer.size() == 0)) begin
+        if (aw_wait_since == 0) aw_wait_since = ctrl.cycle;
+        if (ctrl.cycle > aw_wait_since + CASE_WAIT_CYCLES) begin
+          $display("axi: cycle %0d: no write beat came ahead of the address in %0d cycles, address taken without it",
+                   ctrl.cycle, CASE_WAIT_CYCLES);
+          aw_after_w = 1'b0;
+          aw_after_w_releases++;
+        end
+      end else begin
+        aw_wait_since = 0;
+      end
 
       // In the shared mode write data is taken only for the oldest request, once it is a write
       write_turn = !ctrl.shared_queue ||
           ((order_queue.size() > 0) && order_queue[0] && (write_queue.size() > 0) && (response_queue.size() == 0));
       if (m_axi_wvalid && !write_turn) ctrl.write_cycles_held++;
-      m_axi_wready <= !write_stalled && !w_hold_for_error && !open_write_hold && write_turn &&
+      m_axi_wready <= !write_stalled && !w_hold_for_error && !open_write_hold && !hold_write_data && write_turn &&
           (write_buffer.size() < W_BUFFER_BEATS) && chance(ctrl.w_ready_percent);
     end
   end
