@@ -67,7 +67,7 @@ The peak is the legal lag with the largest score ``S = C |C| / E``, where a lag 
 
 Of tied lags the one with the smaller a wins, and of those the one with the smaller l.
 
-The peak unit takes 4 lags a cycle, a group of 16 lags every 4 cycles, while no comparison is a near tie. A comparison is a near tie when its rounded products lie within the rounding bound of each other and at least one of them is inexact. A comparison with a zero operand, or whose operands fit the mantissa, is never a near tie, and neither is a comparison of two lags with equal C and equal E, which tie. A near tie holds the search for 8 cycles while the exact path settles it, plus one cycle for each further near tie present in the same cycle, which is settled in the same hold. When every comparison is a near tie the unit takes at most 3.1 cycles per lag on rows of several full groups (48 cycles per group of 16 lags). The worst case is a group of one lag in a row of one group, at most 18 cycles per lag, holds and row stalls included.
+The peak unit takes 4 lags a cycle, a group of 16 lags every 4 cycles, while no comparison is a near tie. A comparison is a near tie when its rounded products lie within the rounding bound of each other and at least one of them is inexact. A comparison with a zero operand, or whose operands fit the mantissa, is never a near tie, and neither is a comparison of two lags with equal C and equal E, which tie. A near tie holds the search for 8 cycles while the exact path settles it, plus one cycle for each further near tie present in the same cycle, which is settled in the same hold. When every comparison is a near tie the unit takes at most 3.1 cycles per lag on rows of several full groups (48 cycles for each group of 16 lags, with the rest of the margin for the start of each row). The worst case is a group of one lag in a row of one group, at most 18 cycles per lag, holds and row stalls included.
 
 NCC
 ~~~

@@ -26,8 +26,14 @@ Tests
      - Every register, reset values, same-cycle read and write, W1C races, interrupt enables
    * - ``entry_rules``, ``queue_full``, ``halt_flush``
      - One illegal job per entry rule, a submit with eight jobs queued, abort with jobs queued, resume and flush
+   * - ``axil_handshakes``, ``register_map_sweep``
+     - Address and data in either order with gaps, held responses, a read and a write in one cycle, every unlisted offset, every strobe pattern on every job register, and writes to read-only registers
+   * - ``irq_clear_race``, ``queue_reports``, ``abort_resume_race``
+     - Interrupt clears in the cycle of a new event, staging writes during the entry check, completions of many jobs in order, a halted queue filled and flushed, and a resume in the cycle of an abort
    * - ``kernel_one_line``, ``kernel_limits``, ``search_limits``, ``decimation``
      - Kl = 1, Ka of 8 and 256, searches of 0 and the maximum in each axis, every D
+   * - ``geometry_corners``, ``level_orders``, ``grid_shapes``, ``frame_limits``
+     - Every corner of kernel and search size at every D with full-scale samples, decimation orders over the levels with centres at their extremes and medians half way, grids of one kernel to 8,192 kernels with the largest steps, tiles at their word limits, frames of one level sample, and addresses at the 40-bit limit. Each job also checks ``BUSY_CYCLES`` against the model's array beats
    * - ``edge_clip``, ``outside_window``, ``single_lag``
      - Kernels clipped at every edge, empty legal rectangles, single-lag axes after full ranges
    * - ``zero_energy``, ``identical_frames``, ``exact_ties``, ``peak_rows``
@@ -38,10 +44,16 @@ Tests
      - One-beat groups with a stalled write channel, stalls of thousands of cycles, random backpressure, one shared memory queue
    * - ``read_error``, ``write_error``, ``write_error_owed``, ``write_error_presented``, ``error_range``
      - Read and write errors in mid-job, with write traffic in flight, and memory compared with the model at the error and after it
+   * - ``read_error_beat``, ``error_response_kinds``, ``error_requests_pending``
+     - Errors on a middle, last or line-crossing read beat, EXOKAY, a second error code on every later response, and errors taken while an address waits for its ready
+   * - ``dma_alignment_pages``, ``stall_channels_long``
+     - Frame bases and line starts at every legal offset in a beat, address carries past bit 32, records ending at and past a 4 KB page, and every channel held for thousands of cycles, with write data ahead of its address
    * - ``reset_traffic``, ``random_start``
      - Reset in mid-traffic with an access in the first cycle after it, and a start from random register contents
    * - ``strain_windows``
      - Every strain window from 3 to 31 on columns of 1 to 40 kernels, masks at the top, middle and bottom of columns, a saturating slope, and the mean strain of a uniform compression
+   * - ``fit_offsets``, ``median_centres``, ``strain_masks``
+     - Peaks on every edge and corner of the search, offsets of exactly +0.5 and the clamp at -0.5, flat parabolas, neighbours of zero energy or NCC, medians of equal and outlying coarse fields at every decimation ratio, and strain windows with 0 to 3 kernels kept and thresholds at a record's NCC. Each is also checked against a second implementation of the specification's rules in the testbench
    * - ``near_ties``
      - Near ties on nearly every comparison of the peak unit, zero-energy kernels and lags with C = 0, each job with its cycles per lag and exact comparisons
    * - ``mean_window_largest``, ``mean_window_tiles``, ``mean_window_short_lines``, ``mean_window_range``, ``mean_window_decimation``
