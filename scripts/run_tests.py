@@ -168,6 +168,11 @@ def run_test(test, args):
     if test["init"] == "random":
         command += shlex.split(args.random_start.replace("SEED", test["seed"]))
     command += test["plusargs"]
+    if test["init"] == "random" and "SEED" not in args.random_start:
+        # A random start that cannot be asked for would run from reset values and pass unchecked
+        with open(os.path.join(work, "sim.log"), "w") as handle:
+            handle.write("FAIL: init=random needs --random-start with SEED in it\n")
+        return test, False, False, 0.0, os.path.join(work, "sim.log")
     start = time.time()
     log, code = run_logged(command, os.path.join(work, "sim.log"), TIME_LIMIT)
     seconds = time.time() - start
