@@ -39,6 +39,19 @@ export PLACE_DENSITY ?= 0.60
 # cut 5 um from the left and right of each macro.
 export MACRO_ROWS_HALO_X = 5
 
+# Macro pins between the M5 tracks
+# The macro placer leaves the x of a macro's pin column to chance, and the
+# router could not reach pins that an M5 track runs through. The hook moves
+# each placed macro sideways by at most 24 nm to put its pins halfway
+# between two M5 tracks.
+export POST_MACRO_PLACE_TCL = $(abspath $(ILL_SYN_DIR)ill_ste_pnr_macro_place.tcl)
+
+# No M5 vias just inside the macro pins
+# A via on the first M5 track inside a register file's pin edge shorts to
+# the macro's own M4 rails. After the supply grid is drawn, the hook blocks
+# M5 over the strip from the pins' inner end to 100 nm inside each macro.
+export POST_PDN_TCL = $(abspath $(ILL_SYN_DIR)ill_ste_pnr_pdn.tcl)
+
 # Reset timing
 # The reset false path of the SDC is removed when the clock tree is built,
 # so the reset tree is timed and repaired from then on.
