@@ -58,10 +58,12 @@ flow_source $platform_dir/setRC.tcl
 # Bar the cells that the platform keeps out of layout
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
-# Keep registers true to the source and the units apart for the reports
+# Keep registers true to the source and the units apart
+# -in_place keeps each unit's ports as the RTL declares them, so the
+# equivalence check can prove the units one at a time.
 set_design_rules -same_polarity
 set_reset_inputs aresetn
-set_keep_hierarchy [concat ill_ste_top $unit_modules]
+set_keep_hierarchy -in_place [concat ill_ste_top $unit_modules]
 
 # Read the design from its file list
 # A list may name further lists with -f, whose paths count from the current

@@ -60,3 +60,7 @@ GATE_SIM = $(SIM_CMD) -nospecify $(GATE_CELLS) -f dv/gate/gate.f
 # $(call EQUIV_RUN,top,file list,netlist,synthesis stages,work folder)
 EQUIV_THREADS ?= 4
 EQUIV_RUN = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(EQUIV_THREADS)
+# $(call EQUIV_UNITS_RUN,top,file list,netlist,synthesis stages,work folder)
+# proves each unit of a synthesized netlist with the other units as black
+# boxes, and prints a table of the units in the work folder's results.tsv.
+EQUIV_UNITS_RUN = tools/equiv_units.sh $(1) $(2) $(3) $(4) $(5) $(EQUIV_THREADS)
