@@ -95,12 +95,17 @@ layout-%:
 	echo "pnr: ill_ste_$* laid out in $$(( $$(date +%s) - start )) s"
 
 # Sign-off checks after make pnr
-# Each routed netlist is proved equal to its RTL, and each synthesized
+# Each synthesized netlist is proved equal to its RTL unit by unit, each
+# routed netlist is proved equal to its RTL as a whole, and each synthesized
 # netlist runs the smoke test from unknown values with its control outputs
 # checked from reset on.
 .PHONY: signoff
 
-signoff: $(addprefix equiv-,$(BUILDS)) $(addprefix gate-,$(BUILDS))
+signoff: $(addprefix equiv-units-,$(BUILDS)) $(addprefix equiv-,$(BUILDS)) $(addprefix gate-,$(BUILDS))
+
+# Each unit of a synthesized netlist, with the other units as black boxes
+equiv-units-%:
+	$(call EQUIV_UNITS_RUN,ill_ste_$*,rtl/ill_ste_$*.f,$(BUILD)/synth/$*/ill_ste_$*.v,$(BUILD)/synth/$*/stages,$(BUILD)/equiv_units/$*)
 
 equiv-%:
 	$(call EQUIV_RUN,ill_ste_$*,rtl/ill_ste_$*.f,$(BUILD)/pnr/$*/results/asap7/ill_ste_$*/base/6_final.v,$(BUILD)/synth/$*/stages,$(BUILD)/equiv/$*)
