@@ -1,6 +1,6 @@
 # illadopsis-ste
 
-Release 1.0. The `VERSION` register reads 0x0100. Place and route does not close yet, and the bmode build misses its tracking target (known issues 1 and 10).
+Release 1.0. The `VERSION` register reads 0x0100. Both builds are laid out at 360 MHz with no router violation and with setup and hold met at both corners. The bmode build misses its tracking target (known issue 1).
 
 illadopsis-ste is a speckle-tracking displacement and strain engine for cardiac ultrasound. It matches blocks of a reference frame against a search frame by normalized cross-correlation, coarse to fine over up to three pyramid levels, refines each peak to 1/256 sample and 1/256 line with parabolic fits, and fits a least-squares axial strain. Frames and results move over a 128-bit AXI4 master, and software drives the engine through a 32-bit AXI4-Lite register slave and one interrupt.
 
@@ -64,7 +64,7 @@ make lint test elab mutants coverage formal
 | `make formal` | SymbiYosys proofs of the FIFO, job queue, job start, read requests, DMA abort, tile buffer ownership and record order |
 | `make synth` | Synthesis of both builds at the ASAP7 slow corner at 360 MHz, with a timing and area summary |
 | `make pnr` | Synthesis, then place and route of both builds on ASAP7 at 360 MHz with the stock OpenROAD flow scripts, and the layout figures. It runs outside CI |
-| `make signoff` | After `make pnr`: equivalence of each routed netlist with its RTL, and the smoke test on each synthesized netlist started from unknown values |
+| `make signoff` | After `make pnr`: equivalence of each synthesized netlist with its RTL unit by unit, equivalence of each routed netlist with its RTL as a whole, and the smoke test on each synthesized netlist started from unknown values |
 
 The team's own tools (simulator, synthesis, place and route, equivalence) are named only in [tools/](tools/README.rst), which gives their versions and which step each runs. The C model needs a C11 compiler, and the cross-check needs Python with numpy and scipy.
 
@@ -84,22 +84,23 @@ Each figure names the make target that measured it. Targets are the requirements
 | Kernels within one sample of truth | at least 97% | 100% in each of the six engine motions, 99.99% in the model check | 54.0% to 96.6% in the six engine motions, 84.99% in the model check (MISS) | `make test` (`tracking_rtl`, model check) |
 | Mean strain error | at most 0.1 percentage point | 0.0002 to 0.0042 on the engine, 0.0000 in the model check | up to 0.036 on the engine, 0.0045 in the model check | `make test` (`tracking_rtl`, model check) |
 | Peak unit on near ties, cycles per lag | the specification's worst case, 3.1 on full groups | 2.97 on full groups, 17.6 with one lag a row (peak unit span), 0.25 with no near tie | 2.18 on 8-line rows, 15.0 with one lag a row (peak unit span), 0.25 with no near tie | `make test` (`near_ties`) |
-| Worst setup slack at 2.78 ns, slow corner, before layout | 0 or more | +10.6 ps (correlation array), 0 failing endpoints | +24.0 ps (peak unit reciprocal square root), 0 failing endpoints | `make synth` |
-| Cells and area after synthesis | | 530,657 cells, 137,024 um2 (peak unit 173,917 cells, 26,309 um2) | 544,078 cells, 125,830 um2 (peak unit 174,462 cells, 26,296 um2) | `make synth` |
-| Layout at 2.78 ns, WC and BC corners, full size: router DRC violations | 0 | 304 (MISS) | 849 (MISS) | `make pnr` |
-| Layout: unrouted nets | 0 | some nets left unrouted (MISS), count not reported | 0 | `make pnr` |
-| Layout: area and utilization after routing | | 141,261 um2, 51% | 130,520 um2, 52% | `make pnr` |
-| Layout: worst setup and hold slack per corner | 0 or more | not measured (no parasitics, see known issues) | not measured (no parasitics, see known issues) | `make pnr` |
-| Routed netlist equal to its RTL | proved | undecided, on an earlier RTL | undecided, on an earlier RTL | `make signoff` |
+| Worst setup slack at 2.78 ns, slow corner, before layout | 0 or more | +17.8 ps (correlation array energy lanes), 0 failing endpoints | +9.7 ps (peak unit reciprocal square root), 0 failing endpoints | `make synth` |
+| Cells and area after synthesis | | 534,162 cells, 137,548 um2 (peak unit 174,508 cells, 26,417 um2) | 549,031 cells, 126,380 um2 (peak unit 174,939 cells, 26,396 um2) | `make synth` |
+| Layout at 2.78 ns, WC and BC corners, full size: router DRC violations and unrouted nets | 0 | 0 and 0 | 0 and 0 | `make pnr` |
+| Layout: worst setup and hold slack, WC corner | 0 or more | +307.0 ps and +39.7 ps | +357.4 ps and +28.2 ps | `make pnr` |
+| Layout: worst setup and hold slack, BC corner | 0 or more | +1171.0 ps and +14.3 ps | +1181.5 ps and +10.8 ps | `make pnr` |
+| Layout: area, utilization and cells after routing | | 142,201 um2, 52%, 580,479 cells and 30 macros | 131,201 um2, 52%, 597,150 cells and 26 macros | `make pnr` |
+| Synthesized netlist equal to its RTL, unit by unit | proved | 8 of 9 units proved (the correlation array, 242,796 cells, in 1,065 s), the peak unit undecided at its 1,500 s budget with 5,039 compare points open (FAIL) | 9 of 9 units proved (the correlation array in 824 s, the peak unit in 770 s) | `make signoff` (`equiv-units-rf`, `equiv-units-bmode`) |
+| Routed netlist equal to its RTL | proved | not run on this layout (undecided on an earlier RTL, see known issues) | not run on this layout | `make signoff` (`equiv-rf`, `equiv-bmode`) |
 | Synthesized netlist, smoke test from unknown values | passes, control outputs known after reset | PASS, outputs known on all 3,026 cycles after reset | PASS, outputs known on all 3,164 cycles after reset | `make signoff` (`gate-rf`, `gate-bmode`) |
 | Mutants caught | all, at most two waived | 28 of 30 killed by their tests, 2 proved equivalent with eqy (m06 and m14), 0 not killed | | `make mutants` |
-| RTL line and branch coverage, both builds together | 90% | 99.8% of lines, 99.3% of branches, no exclusions | | `make coverage` |
+| RTL line and branch coverage, both builds together | 90% | 99.8% of lines, 99.4% of branches, no exclusions | | `make coverage` |
 | Cover points hit | all | 20 of 20 | | `make coverage` |
 | Formal proofs | | 22 tasks pass: FIFO, job queue, job start, read requests, DMA abort and tile ownership unbounded, record order bounded to 22 and 15 cycles, and the RAM-backed FIFO at depth 64 bounded to 12 cycles | | `make formal` |
 
 The throughput figures come from a memory that answers reads after 40 cycles and write responses 20 cycles after the last beat, at one beat per cycle with no backpressure. The bmode jobs use a mean window of 64 samples. Every record of every test matches the model bit for bit. In the model check, the double path uses the same geometry and integer peak search as the fixed-point path, with NCC and fits in double precision. Accuracy and tracking targets are judged on an inset grid on which every kernel's true match lies inside the frame, and the full-grid figures are printed beside them (doc/verification.rst, Targets).
 
-The array is synthesized and laid out at full size (16 lanes of 16 multipliers) with the real macros: 12 fakeram7_256x256 tile buffers, 8 fakeram7_2048x39 field RAMs (4 in bmode) and 10 register files. Place and route ran at full size from the same config and SDC, so no layout at a reduced multiplier count exists, and it does not close (known issue 10).
+The array is synthesized and laid out at full size (16 lanes of 16 multipliers) with the real macros: 12 fakeram7_256x256 tile buffers, 8 fakeram7_2048x39 field RAMs (4 in bmode) and 10 register files. Place and route runs at full size from the same config and SDC, so no layout at a reduced multiplier count exists. Two hooks of the layout config move each macro sideways by at most 24 nm, so that the pin column of every register file lies halfway between two M5 tracks, and keep M5 off the strip just inside each pin edge. Without them the router left 304 violations in rf and 849 in bmode at the pins of the peak unit's register files. The hold repair inserts about 21,000 buffers in rf and 23,000 in bmode, mostly on the reset and the inputs, and the macros' timing libraries have one view for both corners. Synthesis keeps each unit with the ports of its RTL, so the synthesized netlist can be proved unit by unit.
 
 ## Known issues
 
@@ -110,22 +111,10 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 3. `strain_windows` on the bmode build (seed 370, listed as known) fails in 11 of its 15 jobs with a zeroed band, worst 1.36 points at W 31. The mean window spreads each zero band of frame A into the kernels beside it, which are then no longer near zero energy, pass the NCC mask and carry displacement errors of about 25 samples. Jobs without a band stay within 0.06 points, and every record matches the model.
 4. Peak unit speed on near ties: a near tie holds the search for 8 cycles, so data on which nearly every comparison is a near tie runs at up to 3.1 cycles per lag on rows of full groups and up to 18 cycles per lag with one lag a row, against 0.25 with no near tie. In `near_ties` the one-lag-a-row rf job measures 17.6 cycles per lag over the peak unit's span and 18.16 by `JOB_CYCLES`, which also counts the first fill and the record writes. Rows of a single group stall for about 10 cycles each on the decision latency. Results stay exact.
 5. bmode mean window of 256 samples: each fetched line spends 32 cycles in the mean stage before its first output, so at D = 1 the fills no longer hide behind compute (the bmode reference job at M = 256 took 791,693 cycles and 95.4% busy in a run before the last change to the mean stage). A fill also waits for the mean stage to be idle. The mean stage's 2,048-bit delay line is built from flip-flops.
-6. Timing margins before layout are small: +10.6 ps in rf, on the correlation array's lane multipliers, and +24.0 ps in bmode, on the peak unit's reciprocal square root (`make synth`).
+6. Timing margins before layout are small: +17.8 ps in rf, on the correlation array's energy lanes, and +9.7 ps in bmode, on the peak unit's reciprocal square root (`make synth`). After layout the worst setup slack at the WC corner is +307.0 ps and +357.4 ps (`make pnr`).
 7. The record-order proofs are bounded (22 cycles for the strain estimator and 15 for the record writer, columns of up to 3 kernels), the RAM-backed FIFO with the real wrapper at a depth of 64 is proved for 12 cycles (unbounded at depths 4 and 8 with a model of the wrapper), the progress proof covers only the start of a job, and the tile ownership proof models the kernel descriptor stage and the pyramid writer by their rules. Simulation checks the same properties in every test.
 8. The simulator and Verilator draw different random streams from one seed, so a seed does not reproduce the same case in both. `accuracy_rtl` draws the frames of its second and third cases after the first job completes, so its data changes when the engine's cycle counts change.
 9. The DMA read splitter wraps above 16,384 bytes per line, the specification's limit, which the sequencer never exceeds.
-10. Layout does not close. On the final RTL the router leaves 304 DRC violations in rf, where detailed routing also stops with nets unrouted, and 849 in bmode with every net routed. Nearly all of them are on metal 4 among the peak unit's nets (812 of 849 in bmode, 292 of 304 in rf), and in the earlier layouts every violation was at the pin edges of the peak unit's fakeregfile_128x64 macros, whose pins sit between the macro's own supply rails. Parasitic extraction then refuses the routed layout (213 shorts in bmode), so the flow writes no sign-off timing report or GDS, and `make pnr` fails. On an earlier RTL, before the peak comparison path was redesigned, the same flow left 575 violations in rf and 263 in bmode. A full 2 um halo on every side of each macro and rows cut 5 um from each macro's sides did not remove them. After these two attempts the layout is left with the figures above. A fixed placement of the peak unit's register files, or a wider macro halo than the required 2 um, is the next step. The hold repair of the earlier layouts inserted about 16,000 buffers in rf, mostly on the reset and the inputs, and the macros' timing libraries have one view for both corners.
-11. Equivalence of the routed netlists was not decided: on the earlier RTL the checker stopped at its budget with 46,539 points open in rf (2,400 s) and 24,126 in bmode (1,500 s). A proof unit by unit was not possible as set up, because the synthesized units have bit-blasted and pruned ports and the routed netlist is flat. The final RTL's layout was not proved, because it has no clean routed netlist.
-12. The gate-level check runs the smoke test only, with a stand-in for the peak unit's checker.
-
-## Repository
-
-| Folder | Contents |
-|---|---|
-| `rtl/` | The RTL, the shared header `ill_ste_defs.vh`, the generated seed table and the file lists `ill_ste_rf.f` and `ill_ste_bmode.f` |
-| `dv/` | Top-level testbench and its known target misses, unit testbenches, bound checkers, the C model and speckle generator, macro models, formal harnesses and equivalence proofs, the gate-level checks and the mutant table |
-| `doc/` | Interface, specification, verification plan and design review |
-| `syn/` | Synthesis constraints, and the layout config, constraints and flow hooks |
-| `sw/` | Register header |
-| `scripts/` | Test runner, coverage report, mutant script, seed-table generator, the double-path cross-check and the layout report reader |
-| `tools/` | Everything that names the team's tools |
+10. Equivalence of the synthesized netlists is proved unit by unit for every unit of bmode and for every unit of rf but its peak unit (`make signoff`, `equiv-units-rf` and `equiv-units-bmode`). The rf peak unit (174,508 cells) stayed undecided at the 1,500 s budget with 5,039 compare points open, while the bmode peak unit was proved in 770 s. The whole routed netlist is not proved. It is flat, with the clock tree, buffers and hold repair, so it cannot be split into units, and on an earlier RTL the proof of the whole routed netlist stopped at its budget with 46,539 points open in rf (2,400 s) and 24,126 in bmode (1,500 s). It was not run on this layout. The unit proofs cover the wiring between the units at the pins of the black boxes in every job, but a claim for the whole netlist rests on combining them, which the tool does not do. In the jobs of units whose RTL leaves values unknown (default branches), those values may take any value.
+11. The gate-level check runs the smoke test only, with a stand-in for the peak unit's checker.
+12. The saturations of the record's displacements (`sat(u * D, 20)` and `sat(v, 14)`) cannot act on a legal job. The largest displacements reach about 398,000 and 6,800 in 1/256 units against limits of 524,287 and 8,191, so no test exercises those saturators.
