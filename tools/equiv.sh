@@ -21,19 +21,7 @@ threads=${6:-4}
 budget_s=${EQUIV_BUDGET_S:-3600}
 budget_gb=${EQUIV_RSS_GB:-8}
 
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-libs=(
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/fakeram7_256x256.lib"
-  "$lib_dir/fakeram7_2048x39.lib"
-  "$lib_dir/fakeram7_64x256.lib"
-  "$lib_dir/fakeregfile_128x64.lib"
-  "$lib_dir/fakeregfile_64x64.lib"
-)
+source "$(dirname "$0")/equiv_job.sh"
 
 for input in "$file_list" "$netlist"; do
   [ -f "$input" ] || { echo "equiv: FAIL, $input is missing"; exit 1; }
@@ -49,11 +37,7 @@ cp -r "$stages" "$work_dir/in/stages"
 
 # Write the reference
 echo "equiv: writing the reference of $top"
-lib_args=()
-for lib in "${libs[@]}"; do
-  lib_args+=(--lib "$lib")
-done
-gatesyn ref --top "$top" "${lib_args[@]}" -I rtl -f "$file_list" \
+gatesyn ref --top "$top" "${equiv_lib_args[@]}" -I rtl -f "$file_list" \
   -o "$work_dir/in/ref.v" --findings "$work_dir/in/findings.txt" >"$work_dir/ref.log" 2>&1 || {
   tail -20 "$work_dir/ref.log"
   echo "equiv: FAIL, the reference of $top was not written"
@@ -61,32 +45,13 @@ gatesyn ref --top "$top" "${lib_args[@]}" -I rtl -f "$file_list" \
 }
 
 # Let values the source leaves open take any value
-golden_x=free
-if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$work_dir/in/findings.txt"; then
-  golden_x=dont_care
+golden_x=$(equiv_golden_x "$work_dir/in/findings.txt")
+if [ "$golden_x" = dont_care ]; then
   echo "equiv: the source leaves values open, see $work_dir/in/findings.txt"
 fi
 
 # Write the job
-lib_list=$(printf "'%s', " "${libs[@]}")
-cat >"$work_dir/job.yaml" <<JOB
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$top'
-verilog_design2_top: '$top'
-liberty_files: [${lib_list%, }]
-mode: replace
-golden_x: $golden_x
-coarse_cells: true
-clock: ['aclk']
-hints: ['in/stages']
-threads: $threads
-budget_wall_s: $budget_s
-budget_rss_gb: $budget_gb
-report_json: 'report.json'
-log_file: 'eqcheck.log'
-JOB
+equiv_write_job "$work_dir" "$top" "$golden_x" "$threads" "$budget_s" "$budget_gb"
 
 # Prove
 echo "equiv: proving the netlist of $top equal to its RTL (budget ${budget_s} s, ${budget_gb} GB)"

@@ -25,24 +25,7 @@ budget_gb=${EQUIV_RSS_GB:-8}
 shift $(($# < 6 ? $# : 6))
 core=ill_ste_top
 
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-libs=(
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/fakeram7_256x256.lib"
-  "$lib_dir/fakeram7_2048x39.lib"
-  "$lib_dir/fakeram7_64x256.lib"
-  "$lib_dir/fakeregfile_128x64.lib"
-  "$lib_dir/fakeregfile_64x64.lib"
-)
-lib_args=()
-for lib in "${libs[@]}"; do
-  lib_args+=(--lib "$lib")
-done
-lib_list=$(printf "'%s', " "${libs[@]}")
+source "$(dirname "$0")/equiv_job.sh"
 
 for input in "$file_list" "$netlist"; do
   [ -f "$input" ] || { echo "equiv: FAIL, $input is missing"; exit 1; }
@@ -146,7 +129,7 @@ prove_unit() {
 
   # Count the cells of the unit
   local cells
-  cells=$(gatesyn counts "${lib_args[@]}" --top "$unit" "$netlist" 2>/dev/null |
+  cells=$(gatesyn counts "${equiv_lib_args[@]}" --top "$unit" "$netlist" 2>/dev/null |
     awk '$3 == "cells" { print $1; exit }')
   cells=${cells:-unknown}
 
@@ -155,7 +138,7 @@ prove_unit() {
   for other in "${others[@]}"; do
     box_args+=(--blackbox "$other")
   done
-  if ! gatesyn ref --top "$top" "${lib_args[@]}" "${box_args[@]}" -I rtl -f "$file_list" \
+  if ! gatesyn ref --top "$top" "${equiv_lib_args[@]}" "${box_args[@]}" -I rtl -f "$file_list" \
     -o "$unit_dir/in/ref.v" --findings "$unit_dir/in/findings.txt" >"$unit_dir/ref.log" 2>&1; then
     tail -20 "$unit_dir/ref.log"
     echo "equiv: FAIL, the reference of $unit was not written"
@@ -164,29 +147,9 @@ prove_unit() {
   fi
 
   # Let values the source leaves open take any value
-  local golden_x=free
-  if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$unit_dir/in/findings.txt"; then
-    golden_x=dont_care
-  fi
-
-  cat >"$unit_dir/job.yaml" <<JOB
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$top'
-verilog_design2_top: '$top'
-liberty_files: [${lib_list%, }]
-mode: replace
-golden_x: $golden_x
-coarse_cells: true
-clock: ['aclk']
-hints: ['in/stages']
-threads: $threads
-budget_wall_s: $budget_s
-budget_rss_gb: $budget_gb
-report_json: 'report.json'
-log_file: 'eqcheck.log'
-JOB
+  local golden_x
+  golden_x=$(equiv_golden_x "$unit_dir/in/findings.txt")
+  equiv_write_job "$unit_dir" "$top" "$golden_x" "$threads" "$budget_s" "$budget_gb"
 
   echo "equiv: proving $unit ($cells cells, golden_x $golden_x, budget ${budget_s} s)"
   local start status=0 result
