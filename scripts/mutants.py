@@ -195,9 +195,13 @@ def run_one(row, args):
         return row, "build-error", "mutated copy does not build"
     if result.returncode != 0:
         # A test stopped by the wall clock is no kill; a failure of any other test of the row is
-        failed = [path for path in glob.glob(os.path.join(work, "build", "tests", "*", "sim.log"))
-                  if not re.search(r"^\s*\d+ passed, 0 failed", open(path, errors="replace").read(), re.M)]
-        if failed and all("TIME-OUT after" in open(path, errors="replace").read() for path in failed):
+        failed = []
+        for path in glob.glob(os.path.join(work, "build", "tests", "*", "sim.log")):
+            with open(path, errors="replace") as handle:
+                text = handle.read()
+            if not re.search(r"^\s*\d+ passed, 0 failed", text, re.M):
+                failed.append(text)
+        if failed and all("TIME-OUT after" in text for text in failed):
             return row, "time-out", "stopped by the wall-clock limit, which is no kill"
         return row, "killed", ""
     return row, "survived", ""

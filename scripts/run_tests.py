@@ -2,12 +2,12 @@
 """Run the simulation tests of dv/tb/tests.list and the model's target checks, and summarize."""
 
 import argparse
+import collections
 import concurrent.futures
 import math
 import os
 import re
 import shlex
-import collections
 import subprocess
 import sys
 import threading
