@@ -250,6 +250,8 @@ The sequencer holds the job configuration (``cfg``, fields ``ILL_PWB_CFG_*``, an
      - ``saturated``
      - Saturation count of the running job, cleared by ``job_flush`` and at job start.
 
+Port names follow the table. A unit that sends a handshake names its ports ``m_<name>_valid``, ``m_<name>_ready`` and ``m_<name>_<field>``, and the unit that receives it uses ``s_`` (for example ``m_fill_valid`` in the sequencer and ``s_fill_valid`` in the DMA, ``m_desc_beat_data`` in the DMA and ``s_desc_beat_data`` in the sequencer). Pulses and levels keep the names of the table (``job_done``, ``half_filled``, ``fill_done``). Wide row buses are packed with slot 0 in the low bits: ``row_rx`` has 129 slots of 17 bits, ``row_weight`` 129 slots of 8 bits, ``rd_addr`` 16 slots of 8 bits and ``rd_data`` 16 slots of 256 bits. Every unit has ``aclk`` and ``aresetn``, and the datapath units take ``cfg``, ``cfg_apod`` and ``job_flush``.
+
 ``ill_pwb_isqrt`` is a pipeline that takes one radicand a cycle (``s_valid``, ``s_radicand`` of 34 bits, ``s_tag``) and returns, a fixed number of cycles later, ``m_valid``, ``m_root`` = rx and ``m_residual`` = radicand - root^2 (signed) with the same tag. It has no ready, so its users must take every result.
 
 Receive generators
