@@ -131,7 +131,7 @@ The strain is the slope of the displacement over depth, 2^-12 per LSB, so a comp
 Streams between units
 ---------------------
 
-Every stream is a valid and ready pair with a payload laid out in ``rtl/ill_ste_defs.vh``. A transfer happens in a cycle where both are high. Valid never waits for ready, and a payload stays unchanged while valid is high and ready low.
+Every stream is a valid and ready pair with a payload laid out in ``rtl/ill_ste_defs.vh``, or in the family header ``rtl/ill_axi_defs.vh`` that it includes for the bus widths and the read descriptor. A transfer happens in a cycle where both are high. Valid never waits for ready, and a payload stays unchanged while valid is high and ready low.
 
 .. list-table::
    :header-rows: 1

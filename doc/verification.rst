@@ -172,7 +172,7 @@ Verilator runs each test on the seed of its line, but it draws a different rando
      - Units
      - Properties
      - Proof
-   * - ``ill_ste_fifo``
+   * - ``ill_fifo``
      - FIFO
      - count, no word lost, duplicated or reordered, ready when not full, drained within its depth
      - unbounded at depths 2, 4 and 8 in flops, unbounded at depths 4 and 8 on the RAM path, bounded to 12 cycles at depth 64 with the real RAM wrapper
@@ -184,7 +184,7 @@ Verilator runs each test on the seed of its line, but it draws a different rando
      - job queue, sequencer job control
      - a waiting job starts at most one cycle after the engine goes idle, unless the queue is halted
      - unbounded
-   * - ``ill_ste_dma_rd``
+   * - ``ill_dma_rd``
      - read requests
      - bursts within 4 KB and 16 beats, 16 reads outstanding at most, requests follow the descriptors
      - unbounded

@@ -1,8 +1,8 @@
 // DMA read requests
 
-`include "ill_ste_defs.vh"
+`include "ill_axi_defs.vh"
 
-module ill_ste_dma_rd (
+module ill_dma_rd (
     input wire aclk,
     input wire aresetn,
     input wire job_flush,
@@ -35,7 +35,7 @@ module ill_ste_dma_rd (
   localparam BEAT_ADDR_W = `ILL_ADDR_W - OFFSET_W;
   localparam PAGE_BEAT_W = `ILL_AXI_BOUNDARY_BITS - OFFSET_W;
   localparam BURST_W = $clog2(`ILL_AXI_MAX_BEATS);
-  localparam BYTES_W = `ILL_SAMPLES_W + 1;
+  localparam BYTES_W = `ILL_RDD_BYTES_W;
   localparam LINE_BEATS_W = BYTES_W - OFFSET_W;
   localparam LEN_W = 8;
   localparam QUEUE_DEPTH = `ILL_AXI_MAX_READS;
@@ -45,9 +45,9 @@ module ill_ste_dma_rd (
   // Descriptor walker
   reg desc_active_reg;
   reg [`ILL_ADDR_W-1:0] line_addr_reg;
-  reg [`ILL_STRIDE_W-1:0] stride_reg;
+  reg [`ILL_RDD_STRIDE_W-1:0] stride_reg;
   reg [BYTES_W-1:0] bytes_m1_reg;
-  reg [`ILL_LINES_W-1:0] lines_left_reg;
+  reg [`ILL_RDD_LINES_W-1:0] lines_left_reg;
 
   // Line slot
   reg line_valid_reg;
@@ -78,8 +78,8 @@ module ill_ste_dma_rd (
 
   // Descriptor fields
   wire [BYTES_W-1:0] desc_bytes = s_rd_desc_data[`ILL_RDD_BYTES];
-  wire [`ILL_LINES_W-1:0] desc_lines = s_rd_desc_data[`ILL_RDD_LINES];
-  wire desc_empty = (desc_bytes == {BYTES_W{1'b0}}) || (desc_lines == {`ILL_LINES_W{1'b0}});
+  wire [`ILL_RDD_LINES_W-1:0] desc_lines = s_rd_desc_data[`ILL_RDD_LINES];
+  wire desc_empty = (desc_bytes == {BYTES_W{1'b0}}) || (desc_lines == {`ILL_RDD_LINES_W{1'b0}});
   wire desc_ready = error_held || !desc_active_reg;
   wire desc_take = s_rd_desc_valid && desc_ready && aresetn;
   wire desc_load = desc_take && !error_held && !desc_empty;
@@ -112,13 +112,13 @@ module ill_ste_dma_rd (
   always @(posedge aclk) begin
     if (!aresetn || job_flush) begin
       desc_active_reg <= 1'b0;
-      lines_left_reg  <= {`ILL_LINES_W{1'b0}};
+      lines_left_reg  <= {`ILL_RDD_LINES_W{1'b0}};
     end else if (desc_load) begin
       desc_active_reg <= 1'b1;
       lines_left_reg  <= desc_lines;
     end else if (line_make) begin
       lines_left_reg <= lines_left_reg - 1'b1;
-      if (lines_left_reg == {{(`ILL_LINES_W - 1) {1'b0}}, 1'b1}) begin
+      if (lines_left_reg == {{(`ILL_RDD_LINES_W - 1) {1'b0}}, 1'b1}) begin
         desc_active_reg <= 1'b0;
       end
     end
@@ -130,7 +130,7 @@ module ill_ste_dma_rd (
       stride_reg <= s_rd_desc_data[`ILL_RDD_STRIDE];
       bytes_m1_reg <= desc_bytes - 1'b1;
     end else if (line_make) begin
-      line_addr_reg <= line_addr_reg + {{(`ILL_ADDR_W - `ILL_STRIDE_W) {1'b0}}, stride_reg};
+      line_addr_reg <= line_addr_reg + {{(`ILL_ADDR_W - `ILL_RDD_STRIDE_W) {1'b0}}, stride_reg};
     end
   end
 
@@ -200,7 +200,7 @@ module ill_ste_dma_rd (
   end
 
   // Queue the burst for its returning data
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(QUEUE_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_burst_queue (

@@ -1,8 +1,8 @@
 // DMA byte realigner
 
-`include "ill_ste_defs.vh"
+`include "ill_axi_defs.vh"
 
-module ill_ste_dma_realign (
+module ill_dma_realign (
     input wire aclk,
     input wire aresetn,
     input wire job_flush,

@@ -1,6 +1,6 @@
 // Synchronous FIFO
 
-module ill_ste_fifo #(
+module ill_fifo #(
     parameter WIDTH = 32,
     parameter DEPTH = 4
 ) (
@@ -160,7 +160,7 @@ module ill_ste_fifo #(
         end
       end
 
-      ill_ste_ram_1r1w #(
+      ill_ram_1r1w #(
           .WIDTH(WIDTH),
           .DEPTH(DEPTH)
       ) u_ram (

@@ -1,6 +1,6 @@
 // One-read one-write RAM wrapper
 
-module ill_ste_ram_1r1w #(
+module ill_ram_1r1w #(
     parameter WIDTH = 32,
     parameter DEPTH = 128
 ) (
@@ -63,7 +63,7 @@ module ill_ste_ram_1r1w #(
     end else if (STORE == STORE_UNSUPPORTED) begin : g_unsupported
       // No register file tiles this depth, so stop elaboration here rather
       // than build storage that cannot be placed.
-      ill_ste_ram_1r1w_size_not_supported u_size_not_supported ();
+      ill_ram_1r1w_size_not_supported u_size_not_supported ();
 
     end else begin : g_macros
       reg [ROW_WIDTH-1:0] wdata_padded;

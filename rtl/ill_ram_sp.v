@@ -1,6 +1,6 @@
 // Single-port RAM wrapper
 
-module ill_ste_ram_sp #(
+module ill_ram_sp #(
     parameter WIDTH = 32,
     parameter DEPTH = 128
 ) (
@@ -59,7 +59,7 @@ module ill_ste_ram_sp #(
     end else if (STORE == STORE_UNSUPPORTED) begin : g_unsupported
       // No macro tiles this size, so stop elaboration here rather than
       // build storage that cannot be placed.
-      ill_ste_ram_sp_size_not_supported u_size_not_supported ();
+      ill_ram_sp_size_not_supported u_size_not_supported ();
 
     end else begin : g_macros
       reg [ROW_WIDTH-1:0] wdata_padded;

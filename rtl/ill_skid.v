@@ -1,6 +1,6 @@
 // Register slice with skid buffer
 
-module ill_ste_skid #(
+module ill_skid #(
     parameter WIDTH = 32
 ) (
     input wire clk,

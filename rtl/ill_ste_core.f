@@ -1,8 +1,5 @@
 +incdir+rtl
-rtl/ill_ste_fifo.v
-rtl/ill_ste_skid.v
-rtl/ill_ste_ram_sp.v
-rtl/ill_ste_ram_1r1w.v
+-f rtl/ill_common.f
 rtl/ill_ste_div.v
 rtl/ill_ste_regs.v
 rtl/ill_ste_entry.v
@@ -16,8 +13,6 @@ rtl/ill_ste_seq_kdesc.v
 rtl/ill_ste_seq_field.v
 rtl/ill_ste_seq_median.v
 rtl/ill_ste_dma.v
-rtl/ill_ste_dma_rd.v
-rtl/ill_ste_dma_realign.v
 rtl/ill_ste_dma_wr.v
 rtl/ill_ste_pyramid.v
 rtl/ill_ste_pyramid_unpack.v

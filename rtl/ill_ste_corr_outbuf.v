@@ -61,7 +61,7 @@ module ill_ste_corr_outbuf #(
   wire [ENTRY_W-1:0] head_entry;
   wire [COUNT_W-1:0] fill;
 
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(ENTRY_W),
       .DEPTH(DEPTH)
   ) u_groups (

@@ -3,23 +3,11 @@
 `ifndef ILL_STE_DEFS_VH
 `define ILL_STE_DEFS_VH
 
-// Bus widths
-`define ILL_ADDR_W 40
-`define ILL_AXI_DATA_W 128
-`define ILL_AXI_STRB_W 16
-`define ILL_AXI_ID_W 4
+`include "ill_axi_defs.vh"
+
+// Register bus widths
 `define ILL_AXIL_ADDR_W 12
 `define ILL_AXIL_DATA_W 32
-
-// AXI encodings
-`define ILL_AXI_SIZE_16B 3'd4
-`define ILL_AXI_BURST_INCR 2'b01
-`define ILL_AXI_CACHE_NORMAL 4'b0011
-`define ILL_AXI_RESP_OKAY 2'b00
-`define ILL_AXI_MAX_BEATS 16
-`define ILL_AXI_MAX_READS 16
-`define ILL_AXI_MAX_WRITES 16
-`define ILL_AXI_BOUNDARY_BITS 12
 
 // Samples and buffer words
 `define ILL_SAMPLE_W 16
@@ -249,13 +237,6 @@
 `define ILL_JOB_LEVEL1 343:312
 `define ILL_JOB_LEVEL2 375:344
 `define ILL_JOB_W 376
-
-// Read fetch descriptor, sequencer to DMA
-`define ILL_RDD_ADDR 39:0
-`define ILL_RDD_STRIDE 63:40
-`define ILL_RDD_BYTES 78:64
-`define ILL_RDD_LINES 88:79
-`define ILL_RDD_W 89
 
 // Fill descriptor, sequencer to pyramid filter
 `define ILL_FILL_SEARCH 0

@@ -89,7 +89,7 @@ module ill_ste_dma (
   wire error_stop = error_held_reg || error_now;
   wire error_first = error_now && !error_held_reg;
 
-  ill_ste_dma_rd u_rd (
+  ill_dma_rd u_rd (
       .aclk(aclk),
       .aresetn(aresetn),
       .job_flush(job_flush),
@@ -117,7 +117,7 @@ module ill_ste_dma (
       .m_burst_last(burst_last)
   );
 
-  ill_ste_dma_realign u_realign (
+  ill_dma_realign u_realign (
       .aclk(aclk),
       .aresetn(aresetn),
       .job_flush(job_flush),

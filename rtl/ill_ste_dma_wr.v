@@ -253,7 +253,7 @@ module ill_ste_dma_wr (
   end
 
   // Queue each burst once its last beat is buffered
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(ADDR_QUEUE_W),
       .DEPTH(ADDR_QUEUE_DEPTH)
   ) u_addr_queue (
@@ -294,7 +294,7 @@ module ill_ste_dma_wr (
   end
 
   // Owe the burst's beats from the cycle its address is presented
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(DATA_QUEUE_W),
       .DEPTH(DATA_QUEUE_DEPTH)
   ) u_data_queue (
@@ -311,7 +311,7 @@ module ill_ste_dma_wr (
   );
 
   // Await the response, keeping the address for an error report
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(RESP_QUEUE_W),
       .DEPTH(RESP_QUEUE_DEPTH)
   ) u_resp_queue (

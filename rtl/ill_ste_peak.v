@@ -259,7 +259,7 @@ module ill_ste_peak #(
   wire [KERNEL_INFO_W-1:0] kernel_info;
   wire [$clog2(KERNEL_DEPTH+1)-1:0] kernel_count;
 
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(KERNEL_INFO_W),
       .DEPTH(KERNEL_DEPTH)
   ) u_kernel_fifo (
@@ -401,7 +401,7 @@ module ill_ste_peak #(
     best_w[PAYLOAD_W-1:0]
   };
 
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(EVENT_W),
       .DEPTH(EVENT_DEPTH)
   ) u_event_fifo (

@@ -119,7 +119,7 @@ module ill_ste_peak_ncc #(
   );
 
   // Hold the kernel fields until its last result
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(META_W),
       .DEPTH(OUT_DEPTH)
   ) u_meta_fifo (
@@ -191,7 +191,7 @@ module ill_ste_peak_ncc #(
     peak_data[`ILL_PK_EDGE] = meta_edge;
   end
 
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(`ILL_PK_W),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (

@@ -82,7 +82,7 @@ module ill_ste_peak_ring #(
     end
   end
 
-  ill_ste_ram_1r1w #(
+  ill_ram_1r1w #(
       .WIDTH(WORD_W),
       .DEPTH(DEPTH)
   ) u_ram (

@@ -130,7 +130,7 @@ module ill_ste_pyramid #(
   end
 
   // Queue the fill for the writer
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(INFO_W),
       .DEPTH(INFO_DEPTH)
   ) u_info (

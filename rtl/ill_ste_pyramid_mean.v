@@ -482,7 +482,7 @@ module ill_ste_pyramid_mean #(
     end
   endgenerate
 
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(VECTOR_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (

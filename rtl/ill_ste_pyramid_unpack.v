@@ -39,7 +39,7 @@ module ill_ste_pyramid_unpack #(
   wire take = head_valid && m_chunk_ready;
 
   // Buffer the incoming beats
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(ENTRY_W),
       .DEPTH(BUFFER_DEPTH)
   ) u_buffer (

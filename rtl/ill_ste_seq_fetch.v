@@ -117,7 +117,7 @@ module ill_ste_seq_fetch #(
   wire [$clog2(TILE_DEPTH+1)-1:0] tile_count_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(TILE_W),
       .DEPTH(TILE_DEPTH)
   ) u_tile_fifo (

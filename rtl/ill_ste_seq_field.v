@@ -250,7 +250,7 @@ module ill_ste_seq_field #(
       wire write_here = field_wr_valid && (field_wr_select == ram);
       wire read_here = read_ce_reg && (read_select == ram);
 
-      ill_ste_ram_sp #(
+      ill_ram_sp #(
           .WIDTH(`ILL_FIELD_W),
           .DEPTH(`ILL_FIELD_DEPTH)
       ) u_ram (
@@ -387,7 +387,7 @@ module ill_ste_seq_field #(
   end
 
   // Queue the centres
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(CENTRE_W),
       .DEPTH(CENTRE_DEPTH)
   ) u_centre_fifo (

@@ -320,7 +320,7 @@ module ill_ste_seq_job (
   end
 
   // Forward finest results
-  ill_ste_skid #(
+  ill_skid #(
       .WIDTH(`ILL_KR_W)
   ) u_result_skid (
       .clk(aclk),

@@ -79,7 +79,7 @@ module ill_ste_seq_kdesc (
   wire [$clog2(ISSUED_DEPTH+1)-1:0] issued_count_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(STASH_W),
       .DEPTH(STASH_DEPTH)
   ) u_stash_fifo (
@@ -131,7 +131,7 @@ module ill_ste_seq_kdesc (
   wire issued_pop;
   wire [ISSUED_W-1:0] issued_head;
 
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(ISSUED_W),
       .DEPTH(ISSUED_DEPTH)
   ) u_issued_fifo (
@@ -368,7 +368,7 @@ module ill_ste_seq_kdesc (
   wire [$clog2(KDESC_DEPTH+1)-1:0] kdesc_count_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(`ILL_KD_W),
       .DEPTH(KDESC_DEPTH)
   ) u_kdesc_fifo (

@@ -515,7 +515,7 @@ module ill_ste_strain (
   end
 
   // Hold slopes for the divider
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(SLOPE_W),
       .DEPTH(SLOPE_DEPTH)
   ) u_slope_fifo (
@@ -587,7 +587,7 @@ module ill_ste_strain (
     record[`ILL_REC_FLAG_MASKED] = masked;
   end
 
-  ill_ste_skid #(
+  ill_skid #(
       .WIDTH(`ILL_REC_W)
   ) u_record_skid (
       .clk(aclk),

@@ -80,7 +80,7 @@ module ill_ste_tilebuf (
         wire read_hit = read_take && (tile_rd_half == HALF_INDEX) && (read_search_bank != IDLE_START);
         wire [ROW_W-1:0] read_row = read_search_row + {{(ROW_W - 1) {1'b0}}, wrap};
 
-        ill_ste_ram_sp #(
+        ill_ram_sp #(
             .WIDTH(WORD_W),
             .DEPTH(BANK_DEPTH)
         ) u_ram (
@@ -103,7 +103,7 @@ module ill_ste_tilebuf (
         wire read_hit = read_take && (tile_rd_half == HALF_INDEX);
         wire [ROW_W-1:0] read_row = read_ref_row + {{(ROW_W - 1) {1'b0}}, wrap};
 
-        ill_ste_ram_sp #(
+        ill_ram_sp #(
             .WIDTH(WORD_W),
             .DEPTH(BANK_DEPTH)
         ) u_ram (

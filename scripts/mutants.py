@@ -20,7 +20,7 @@ PROOF_TIME_LIMIT = 3600
 # Units and the files whose lines may be drawn
 UNITS = {
     "regs": ["rtl/ill_ste_regs.v", "rtl/ill_ste_entry.v", "rtl/ill_ste_queue.v"],
-    "dma": ["rtl/ill_ste_dma.v", "rtl/ill_ste_dma_rd.v", "rtl/ill_ste_dma_realign.v", "rtl/ill_ste_dma_wr.v"],
+    "dma": ["rtl/ill_ste_dma.v", "rtl/ill_dma_rd.v", "rtl/ill_dma_realign.v", "rtl/ill_ste_dma_wr.v"],
     "pyramid": ["rtl/ill_ste_pyramid.v", "rtl/ill_ste_pyramid_unpack.v", "rtl/ill_ste_pyramid_mean.v",
                 "rtl/ill_ste_pyramid_insert.v", "rtl/ill_ste_halfband.v", "rtl/ill_ste_pyramid_writer.v", "rtl/ill_ste_tilebuf.v"],
     "corr": ["rtl/ill_ste_corr.v", "rtl/ill_ste_corr_ctrl.v", "rtl/ill_ste_corr_align.v",

@@ -1,6 +1,6 @@
 // Checker bind for the DMA read requests
 
-bind ill_ste_dma_rd ill_ste_dma_rd_checker u_dma_rd_checker (
+bind ill_dma_rd ill_dma_rd_checker u_dma_rd_checker (
     .aclk(aclk),
     .aresetn(aresetn),
     .job_flush(job_flush),

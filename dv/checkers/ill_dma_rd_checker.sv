@@ -1,8 +1,8 @@
 // DMA read request checker
 
-`include "ill_ste_defs.vh"
+`include "ill_axi_defs.vh"
 
-module ill_ste_dma_rd_checker (
+module ill_dma_rd_checker (
     input logic aclk,
     input logic aresetn,
     input logic job_flush,
@@ -21,8 +21,8 @@ module ill_ste_dma_rd_checker (
     input logic line_make,
     input logic line_load,
     input logic [`ILL_ADDR_W-1:0] line_addr,
-    input logic [`ILL_SAMPLES_W:0] line_bytes_m1,
-    input logic [`ILL_SAMPLES_W-4:0] line_beats_m1,
+    input logic [`ILL_RDD_BYTES_W-1:0] line_bytes_m1,
+    input logic [`ILL_RDD_BYTES_W-5:0] line_beats_m1,
     input logic split_valid,
     input logic [`ILL_ADDR_W-5:0] split_start,
     input logic split_last,
@@ -32,18 +32,18 @@ module ill_ste_dma_rd_checker (
 
   localparam int OFFSET_W = $clog2(`ILL_AXI_STRB_W);
   localparam int BEAT_W = `ILL_ADDR_W - OFFSET_W;
-  localparam int BYTES_W = `ILL_SAMPLES_W + 1;
+  localparam int BYTES_W = `ILL_RDD_BYTES_W;
   localparam int PAGE_BEATS = (1 << `ILL_AXI_BOUNDARY_BITS) / `ILL_AXI_STRB_W;
   localparam int MAX_READS = `ILL_AXI_MAX_READS;
   localparam int SLOTS = 8;
   localparam int ISSUE_LATENCY = 4;
-  localparam int LINE_BYTES_MAX = 2 << (`ILL_SAMPLES_W - 1);
+  localparam int LINE_BYTES_MAX = `ILL_RDD_MAX_BYTES;
 
   logic ar_take;
   logic burst_pop;
   logic desc_load;
   logic [BYTES_W-1:0] desc_bytes;
-  logic [`ILL_LINES_W-1:0] desc_lines;
+  logic [`ILL_RDD_LINES_W-1:0] desc_lines;
 
   assign ar_take = m_axi_arvalid && m_axi_arready;
   assign burst_pop = m_burst_valid && m_burst_ready;
@@ -61,25 +61,25 @@ module ill_ste_dma_rd_checker (
 
   // Descriptors taken and not yet fully requested
   logic [`ILL_ADDR_W-1:0] slot_addr[$];
-  logic [`ILL_STRIDE_W-1:0] slot_stride[$];
+  logic [`ILL_RDD_STRIDE_W-1:0] slot_stride[$];
   logic [BYTES_W-1:0] slot_bytes[$];
-  logic [`ILL_LINES_W-1:0] slot_lines[$];
+  logic [`ILL_RDD_LINES_W-1:0] slot_lines[$];
 
   // Line being requested
   logic open_active;
   logic [`ILL_ADDR_W-1:0] open_addr;
-  logic [`ILL_STRIDE_W-1:0] open_stride;
+  logic [`ILL_RDD_STRIDE_W-1:0] open_stride;
   logic [BYTES_W-1:0] open_bytes;
-  logic [`ILL_LINES_W-1:0] open_count;
+  logic [`ILL_RDD_LINES_W-1:0] open_count;
   logic [BEAT_W-1:0] open_beat;
   int open_left;
 
   // The next request is due from the open line, or else from the oldest descriptor
   logic due_valid;
   logic [`ILL_ADDR_W-1:0] due_addr;
-  logic [`ILL_STRIDE_W-1:0] due_stride;
+  logic [`ILL_RDD_STRIDE_W-1:0] due_stride;
   logic [BYTES_W-1:0] due_bytes;
-  logic [`ILL_LINES_W-1:0] due_count;
+  logic [`ILL_RDD_LINES_W-1:0] due_count;
   logic [BEAT_W-1:0] due_beat;
   int due_left;
   int take_beats;
@@ -130,7 +130,7 @@ module ill_ste_dma_rd_checker (
           open_count <= due_count;
           open_beat <= due_beat + BEAT_W'(take_beats);
           open_left <= due_left - take_beats;
-        end else if (due_count != `ILL_LINES_W'(1)) begin
+        end else if (due_count != `ILL_RDD_LINES_W'(1)) begin
           open_active <= 1'b1;
           open_addr <= due_addr + `ILL_ADDR_W'(due_stride);
           open_count <= due_count - 1'b1;
@@ -174,9 +174,9 @@ module ill_ste_dma_rd_checker (
 
   // Walk the descriptor as the lines are made, then split each line into bursts
   logic [`ILL_ADDR_W-1:0] walk_addr;
-  logic [`ILL_STRIDE_W-1:0] walk_stride;
+  logic [`ILL_RDD_STRIDE_W-1:0] walk_stride;
   logic [BYTES_W-1:0] walk_bytes;
-  logic [`ILL_LINES_W-1:0] walk_left;
+  logic [`ILL_RDD_LINES_W-1:0] walk_left;
   logic [BEAT_W-1:0] slot_beat;
   int slot_left;
   logic [BEAT_W-1:0] split_beat;
@@ -289,7 +289,7 @@ module ill_ste_dma_rd_checker (
   assert property (job_flush |-> ((outstanding == 0) && !m_axi_arvalid))
   else $error("%m: flush with %0d reads outstanding", $sampled(outstanding));
 
-  line_within_frame :
+  line_within_limit :
   assert property (s_rd_desc_valid |-> (int'(desc_bytes) <= LINE_BYTES_MAX))
   else $error("%m: descriptor line of %0d bytes", $sampled(desc_bytes));
 

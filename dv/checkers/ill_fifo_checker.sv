@@ -1,6 +1,6 @@
 // FIFO checker
 
-module ill_ste_fifo_checker #(
+module ill_fifo_checker #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 4
 ) (

@@ -1,6 +1,6 @@
 // Skid buffer checker
 
-module ill_ste_skid_checker #(
+module ill_skid_checker #(
     parameter int WIDTH = 32
 ) (
     input logic clk,

@@ -12,12 +12,12 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . --top ill_ste_dma_rd_formal ill_ste_dma_rd_formal.sv ill_ste_dma_rd.v ill_ste_fifo.v ill_ste_ram_1r1w.v
-prep -top ill_ste_dma_rd_formal
+read_slang -D FORMAL -I . --top ill_dma_rd_formal ill_dma_rd_formal.sv ill_dma_rd.v ill_fifo.v ill_ram_1r1w.v
+prep -top ill_dma_rd_formal
 
 [files]
-ill_ste_dma_rd_formal.sv
-../../rtl/ill_ste_dma_rd.v
-../../rtl/ill_ste_fifo.v
-../../rtl/ill_ste_ram_1r1w.v
-../../rtl/ill_ste_defs.vh
+ill_dma_rd_formal.sv
+../../rtl/ill_dma_rd.v
+../../rtl/ill_fifo.v
+../../rtl/ill_ram_1r1w.v
+../../rtl/ill_axi_defs.vh

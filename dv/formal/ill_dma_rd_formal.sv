@@ -1,8 +1,8 @@
 // DMA read request proof harness
 
-`include "ill_ste_defs.vh"
+`include "ill_axi_defs.vh"
 
-module ill_ste_dma_rd_formal (
+module ill_dma_rd_formal (
     input logic aclk,
     input logic aresetn,
     input logic job_flush,
@@ -16,7 +16,7 @@ module ill_ste_dma_rd_formal (
 
   localparam int OFFSET_W = $clog2(`ILL_AXI_STRB_W);
   localparam int BEAT_W = `ILL_ADDR_W - OFFSET_W;
-  localparam int BYTES_W = `ILL_SAMPLES_W + 1;
+  localparam int BYTES_W = `ILL_RDD_BYTES_W;
   localparam int LEFT_W = BYTES_W - OFFSET_W + 1;
   localparam int PAGE_BEATS = (1 << `ILL_AXI_BOUNDARY_BITS) / `ILL_AXI_STRB_W;
   localparam int MAX_READS = `ILL_AXI_MAX_READS;
@@ -39,7 +39,7 @@ module ill_ste_dma_rd_formal (
   logic m_burst_first;
   logic m_burst_last;
 
-  ill_ste_dma_rd u_rd (
+  ill_dma_rd u_rd (
       .aclk(aclk),
       .aresetn(aresetn),
       .job_flush(job_flush),
@@ -80,9 +80,9 @@ module ill_ste_dma_rd_formal (
   always_ff @(posedge aclk) started <= 1'b1;
 
   // The realigner retires a burst only after its request was taken, the held error comes with
-  // the stop, and the sequencer flushes only once the unit is quiet. A line is at most one
-  // frame line of 8,192 rf samples, because the line beat count has no room for more.
-  localparam int LINE_BYTES_MAX = 2 << (`ILL_SAMPLES_W - 1);
+  // the stop, and the client flushes only once the unit is quiet. A line is at most 16 KB,
+  // the longest line a client may ask for.
+  localparam int LINE_BYTES_MAX = `ILL_RDD_MAX_BYTES;
 
   always_comb begin
     if (!started) begin
@@ -116,12 +116,12 @@ module ill_ste_dma_rd_formal (
 
   // Walk the descriptor as the lines are made
   logic [BYTES_W-1:0] desc_bytes;
-  logic [`ILL_LINES_W-1:0] desc_lines;
+  logic [`ILL_RDD_LINES_W-1:0] desc_lines;
   logic desc_load;
   logic [`ILL_ADDR_W-1:0] walk_addr;
-  logic [`ILL_STRIDE_W-1:0] walk_stride;
+  logic [`ILL_RDD_STRIDE_W-1:0] walk_stride;
   logic [BYTES_W-1:0] walk_bytes;
-  logic [`ILL_LINES_W-1:0] walk_left;
+  logic [`ILL_RDD_LINES_W-1:0] walk_left;
 
   assign desc_bytes = s_rd_desc_data[`ILL_RDD_BYTES];
   assign desc_lines = s_rd_desc_data[`ILL_RDD_LINES];

@@ -28,18 +28,18 @@ ram8_prove: abc pdr
 ram_bmc: smtbmc yices
 
 [script]
-depth2_prove: read_slang -D FORMAL -G WIDTH=4 -G DEPTH=2 --top ill_ste_fifo_formal ill_ste_fifo_formal.sv ill_ste_fifo.v ill_ste_ram_1r1w.v
-depth4_prove: read_slang -D FORMAL -G WIDTH=4 -G DEPTH=4 --top ill_ste_fifo_formal ill_ste_fifo_formal.sv ill_ste_fifo.v ill_ste_ram_1r1w.v
-depth4_cover: read_slang -D FORMAL -G WIDTH=4 -G DEPTH=4 --top ill_ste_fifo_formal ill_ste_fifo_formal.sv ill_ste_fifo.v ill_ste_ram_1r1w.v
-depth8_prove: read_slang -D FORMAL -G WIDTH=4 -G DEPTH=8 --top ill_ste_fifo_formal ill_ste_fifo_formal.sv ill_ste_fifo.v ill_ste_ram_1r1w.v
-ram4_prove: read_slang -D FORMAL -G WIDTH=1025 -G DEPTH=4 -G COLOUR=1 --top ill_ste_fifo_formal ill_ste_fifo_formal.sv ill_ste_fifo.v ill_ste_ram_1r1w_model.v
-ram8_prove: read_slang -D FORMAL -G WIDTH=513 -G DEPTH=8 -G COLOUR=1 --top ill_ste_fifo_formal ill_ste_fifo_formal.sv ill_ste_fifo.v ill_ste_ram_1r1w_model.v
-ram_bmc: read_slang --ignore-initial -D FORMAL -G WIDTH=65 -G DEPTH=64 -G COLOUR=1 --top ill_ste_fifo_formal ill_ste_fifo_formal.sv ill_ste_fifo.v ill_ste_ram_1r1w.v fakeregfile_64x64.v
-prep -top ill_ste_fifo_formal
+depth2_prove: read_slang -D FORMAL -G WIDTH=4 -G DEPTH=2 --top ill_fifo_formal ill_fifo_formal.sv ill_fifo.v ill_ram_1r1w.v
+depth4_prove: read_slang -D FORMAL -G WIDTH=4 -G DEPTH=4 --top ill_fifo_formal ill_fifo_formal.sv ill_fifo.v ill_ram_1r1w.v
+depth4_cover: read_slang -D FORMAL -G WIDTH=4 -G DEPTH=4 --top ill_fifo_formal ill_fifo_formal.sv ill_fifo.v ill_ram_1r1w.v
+depth8_prove: read_slang -D FORMAL -G WIDTH=4 -G DEPTH=8 --top ill_fifo_formal ill_fifo_formal.sv ill_fifo.v ill_ram_1r1w.v
+ram4_prove: read_slang -D FORMAL -G WIDTH=1025 -G DEPTH=4 -G COLOUR=1 --top ill_fifo_formal ill_fifo_formal.sv ill_fifo.v ill_ram_1r1w_model.v
+ram8_prove: read_slang -D FORMAL -G WIDTH=513 -G DEPTH=8 -G COLOUR=1 --top ill_fifo_formal ill_fifo_formal.sv ill_fifo.v ill_ram_1r1w_model.v
+ram_bmc: read_slang --ignore-initial -D FORMAL -G WIDTH=65 -G DEPTH=64 -G COLOUR=1 --top ill_fifo_formal ill_fifo_formal.sv ill_fifo.v ill_ram_1r1w.v fakeregfile_64x64.v
+prep -top ill_fifo_formal
 
 [files]
-ill_ste_fifo_formal.sv
-../../rtl/ill_ste_fifo.v
-ill_ste_ram_1r1w_model.v
-../../rtl/ill_ste_ram_1r1w.v
+ill_fifo_formal.sv
+../../rtl/ill_fifo.v
+ill_ram_1r1w_model.v
+../../rtl/ill_ram_1r1w.v
 ram_bmc: ../../dv/macros/fakeregfile_64x64.v

@@ -1,6 +1,6 @@
 // FIFO proof harness
 
-module ill_ste_fifo_formal #(
+module ill_fifo_formal #(
     parameter int WIDTH = 4,
     parameter int DEPTH = 4,
     parameter bit COLOUR = 1'b0
@@ -22,7 +22,7 @@ module ill_ste_fifo_formal #(
   logic [WIDTH-1:0] m_data;
   logic [COUNT_W-1:0] count;
 
-  ill_ste_fifo #(
+  ill_fifo #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_fifo (

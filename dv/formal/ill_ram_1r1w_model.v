@@ -1,6 +1,6 @@
 // One-read one-write RAM model for small proofs
 
-module ill_ste_ram_1r1w #(
+module ill_ram_1r1w #(
     parameter WIDTH = 32,
     parameter DEPTH = 128
 ) (

@@ -12,15 +12,16 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . --top ill_ste_dma_abort_formal ill_ste_dma_abort_formal.sv ill_ste_dma.v ill_ste_dma_rd.v ill_ste_dma_realign.v ill_ste_dma_wr.v ill_ste_fifo.v ill_ste_ram_1r1w.v
+read_slang -D FORMAL -I . --top ill_ste_dma_abort_formal ill_ste_dma_abort_formal.sv ill_ste_dma.v ill_dma_rd.v ill_dma_realign.v ill_ste_dma_wr.v ill_fifo.v ill_ram_1r1w.v
 prep -top ill_ste_dma_abort_formal
 
 [files]
 ill_ste_dma_abort_formal.sv
 ../../rtl/ill_ste_dma.v
-../../rtl/ill_ste_dma_rd.v
-../../rtl/ill_ste_dma_realign.v
+../../rtl/ill_dma_rd.v
+../../rtl/ill_dma_realign.v
 ../../rtl/ill_ste_dma_wr.v
-../../rtl/ill_ste_fifo.v
-../../rtl/ill_ste_ram_1r1w.v
+../../rtl/ill_fifo.v
+../../rtl/ill_ram_1r1w.v
 ../../rtl/ill_ste_defs.vh
+../../rtl/ill_axi_defs.vh

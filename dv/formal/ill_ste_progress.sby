@@ -12,12 +12,13 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . --top ill_ste_progress_formal ill_ste_progress_formal.sv ill_ste_queue.v ill_ste_seq_job.v ill_ste_skid.v
+read_slang -D FORMAL -I . --top ill_ste_progress_formal ill_ste_progress_formal.sv ill_ste_queue.v ill_ste_seq_job.v ill_skid.v
 prep -top ill_ste_progress_formal
 
 [files]
 ill_ste_progress_formal.sv
 ../../rtl/ill_ste_queue.v
 ../../rtl/ill_ste_seq_job.v
-../../rtl/ill_ste_skid.v
+../../rtl/ill_skid.v
 ../../rtl/ill_ste_defs.vh
+../../rtl/ill_axi_defs.vh

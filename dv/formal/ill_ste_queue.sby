@@ -19,3 +19,4 @@ prep -top ill_ste_queue_formal
 ill_ste_queue_formal.sv
 ../../rtl/ill_ste_queue.v
 ../../rtl/ill_ste_defs.vh
+../../rtl/ill_axi_defs.vh

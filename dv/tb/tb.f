@@ -12,23 +12,24 @@ dv/checkers/ill_ste_corr_checker.sv
 dv/checkers/ill_ste_stall_copy_checker.sv
 dv/checkers/ill_ste_div_checker.sv
 dv/checkers/ill_ste_dma_checker.sv
-dv/checkers/ill_ste_dma_rd_checker.sv
-dv/checkers/ill_ste_fifo_checker.sv
+dv/checkers/ill_dma_rd_checker.sv
+dv/checkers/ill_fifo_checker.sv
 dv/checkers/ill_ste_peak_checker.sv
 dv/checkers/ill_ste_pyramid_checker.sv
 dv/checkers/ill_ste_regs_checker.sv
 dv/checkers/ill_ste_queue_checker.sv
 dv/checkers/ill_ste_seq_checker.sv
-dv/checkers/ill_ste_skid_checker.sv
+dv/checkers/ill_skid_checker.sv
 dv/checkers/ill_ste_strain_checker.sv
 dv/checkers/ill_ste_subpix_checker.sv
 dv/checkers/ill_ste_tilebuf_checker.sv
-dv/checkers/ill_ste_common_binds.sv
+dv/checkers/ill_common_binds.sv
+dv/checkers/ill_ste_div_bind.sv
 dv/checkers/ill_ste_corr_bind.sv
 dv/checkers/ill_ste_stall_copy_bind.sv
 dv/checkers/ill_ste_cover.sv
 dv/checkers/ill_ste_dma_bind.sv
-dv/checkers/ill_ste_dma_rd_bind.sv
+dv/checkers/ill_dma_rd_bind.sv
 dv/checkers/ill_ste_peak_bind.sv
 dv/checkers/ill_ste_pyramid_bind.sv
 dv/checkers/ill_ste_regs_bind.sv

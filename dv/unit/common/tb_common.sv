@@ -40,7 +40,7 @@ module tb_common_stream_test #(
   bit both_moved;
 
   if (USE_SKID) begin : g_skid
-    ill_ste_skid #(
+    ill_skid #(
         .WIDTH(WIDTH)
     ) u_dut (
         .clk(clk),
@@ -55,7 +55,7 @@ module tb_common_stream_test #(
     );
     assign count = '0;
   end else begin : g_fifo
-    ill_ste_fifo #(
+    ill_fifo #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
     ) u_dut (
@@ -221,7 +221,7 @@ module tb_common_ram_sp_test #(
   int hot_base;
   int phase_count;
 
-  ill_ste_ram_sp #(
+  ill_ram_sp #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_dut (
@@ -336,7 +336,7 @@ module tb_common_ram_1r1w_test #(
   int phase_count;
   logic [ADDR_W-1:0] next_waddr;
 
-  ill_ste_ram_1r1w #(
+  ill_ram_1r1w #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_dut (

@@ -6,20 +6,21 @@ rtl/ill_ste_corr_ctrl.v
 rtl/ill_ste_corr_energy.v
 rtl/ill_ste_corr_lane.v
 rtl/ill_ste_corr_outbuf.v
-rtl/ill_ste_fifo.v
-rtl/ill_ste_skid.v
-rtl/ill_ste_ram_sp.v
-rtl/ill_ste_ram_1r1w.v
+rtl/ill_fifo.v
+rtl/ill_skid.v
+rtl/ill_ram_sp.v
+rtl/ill_ram_1r1w.v
 rtl/ill_ste_div.v
 dv/macros/fakeram7_256x256.v
 dv/macros/fakeram7_2048x39.v
 dv/macros/fakeram7_64x256.v
 dv/macros/fakeregfile_128x64.v
 dv/macros/fakeregfile_64x64.v
-dv/checkers/ill_ste_fifo_checker.sv
-dv/checkers/ill_ste_skid_checker.sv
+dv/checkers/ill_fifo_checker.sv
+dv/checkers/ill_skid_checker.sv
 dv/checkers/ill_ste_div_checker.sv
-dv/checkers/ill_ste_common_binds.sv
+dv/checkers/ill_common_binds.sv
+dv/checkers/ill_ste_div_bind.sv
 dv/checkers/ill_ste_corr_checker.sv
 dv/checkers/ill_ste_stall_copy_checker.sv
 dv/checkers/ill_ste_corr_bind.sv
