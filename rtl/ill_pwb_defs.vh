@@ -260,4 +260,13 @@
 `define ILL_PWB_ERR_WRITE 42
 `define ILL_PWB_ERR_W 43
 
+// Register unit, job queue and completion records
+`define ILL_PWB_QUEUE_COUNT_W 4
+`define ILL_PWB_COMP_COUNT_W 4
+`define ILL_PWB_DONE_STATUS_W 7
+`define ILL_PWB_SATURATED_W 21
+`define ILL_PWB_BANDS_W 13
+`define ILL_PWB_COUNTER_W 32
+`define ILL_PWB_DESC_ALIGN_BITS 4
+
 `endif
