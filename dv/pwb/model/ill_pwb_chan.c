@@ -68,6 +68,19 @@ void pwb_chan_tx_terms(double theta, int pitch16, int columns_per_pitch, double 
   terms->origin = 64.0 * (x_first * sin(angle) - pwb_chan_xmin(theta, pitch16));
 }
 
+static int32_t round_field(double value) {
+  return (int32_t)(value < 0.0 ? -floor(-value + 0.5) : floor(value + 0.5));
+}
+
+void pwb_chan_tx_fields(double theta, int pitch16, int columns_per_pitch, int x_first16,
+                        pwb_tx_fields_t *fields) {
+  pwb_tx_terms_t terms;
+  pwb_chan_tx_terms(theta, pitch16, columns_per_pitch, x_first16 / 16.0, &terms);
+  fields->origin = round_field(terms.origin * 256.0);
+  fields->row = round_field(terms.row * 65536.0);
+  fields->column = round_field(terms.column * 65536.0);
+}
+
 typedef struct {
   double sigma;
   double decay;  /* envelope ratio change per sample */

@@ -77,6 +77,19 @@ typedef struct {
 void pwb_chan_tx_terms(double theta, int pitch16, int columns_per_pitch, double x_first,
                        pwb_tx_terms_t *terms);
 
+/*
+ * Descriptor fields of one angle, rounded half away from zero: origin in
+ * T/64 with 8 fractional bits, row and column slopes with 16
+ */
+typedef struct {
+  int32_t origin;
+  int32_t row;
+  int32_t column;
+} pwb_tx_fields_t;
+
+void pwb_chan_tx_fields(double theta, int pitch16, int columns_per_pitch, int x_first16,
+                        pwb_tx_fields_t *fields);
+
 /* Seeded generator, splitmix64 */
 typedef struct {
   uint64_t state;
