@@ -82,7 +82,9 @@ u always lies between v(k) and v(k + 1), so it fits 16 bits signed, and the prod
 
 Each lane sums its 128 products exactly:
 
-    S = sum over i of product_i        (31-bit signed, |S| < 2^30)
+    S = sum over i of product_i        (31-bit signed)
+
+Because every weight is at most 255 and every u lies in -32768 to 32767, S lies in -128 x 255 x 32768 to 128 x 255 x 32767, so |S| < 2^30 - 2^10.
 
 Let A be the number of angles and g = ceil(log2(A)) (0 for one angle, 4 for 9 to 16). The value that angle a adds to the pixel is
 
