@@ -1,0 +1,24 @@
+--timescale 1ns/1ps
++incdir+rtl
++incdir+dv/pwb/tb
+-f rtl/ill_pwb.f
+dv/macros/fakeram7_256x256.v
+dv/macros/fakeram7_2048x39.v
+dv/macros/fakeram7_64x256.v
+dv/macros/fakeregfile_128x64.v
+dv/macros/fakeregfile_64x64.v
+dv/checkers/ill_fifo_checker.sv
+dv/checkers/ill_skid_checker.sv
+dv/checkers/ill_dma_rd_checker.sv
+dv/checkers/ill_common_binds.sv
+dv/checkers/ill_dma_rd_bind.sv
+dv/pwb/checkers/ill_pwb_regs_checker.sv
+dv/pwb/checkers/ill_pwb_regs_bind.sv
+dv/pwb/checkers/ill_pwb_compound_checker.sv
+dv/pwb/checkers/ill_pwb_compound_bind.sv
+dv/pwb/checkers/ill_pwb_top_checker.sv
+dv/pwb/checkers/ill_pwb_top_bind.sv
+dv/pwb/tb/ill_pwb_tb_pkg.sv
+dv/pwb/tb/ill_pwb_tb_axil.sv
+dv/pwb/tb/ill_pwb_tb_mem.sv
+dv/pwb/tb/tb_pwb.sv
