@@ -269,4 +269,9 @@
 `define ILL_PWB_COUNTER_W 32
 `define ILL_PWB_DESC_ALIGN_BITS 4
 
+// DMA fill count, pixel packing and lane buffers
+`define ILL_PWB_FD_COUNT_W 10
+`define ILL_PWB_DMA_BEAT_PIXELS 8
+`define ILL_PWB_DMA_LANE_BEATS 64
+
 `endif
