@@ -274,4 +274,18 @@
 `define ILL_PWB_DMA_BEAT_PIXELS 8
 `define ILL_PWB_DMA_LANE_BEATS 64
 
+// Tap array: sample windows, word fetches and the output queue
+`define ILL_PWB_TAPS_WORD_W 18
+`define ILL_PWB_TAPS_SELECT_W 5
+`define ILL_PWB_TAPS_WINDOW_SAMPLES 32
+`define ILL_PWB_TAPS_ROLES 3
+`define ILL_PWB_TAPS_BANK_CHANNELS 8
+`define ILL_PWB_TAPS_TAP_W 21
+`define ILL_PWB_TAPS_TAP_SELECT 4:0
+`define ILL_PWB_TAPS_TAP_FRAC 10:5
+`define ILL_PWB_TAPS_TAP_WEIGHT 18:11
+`define ILL_PWB_TAPS_TAP_OUTSIDE 19
+`define ILL_PWB_TAPS_TAP_OUTSIDE_NEXT 20
+`define ILL_PWB_TAPS_QUEUE_DEPTH 16
+
 `endif
