@@ -288,4 +288,20 @@
 `define ILL_PWB_TAPS_TAP_OUTSIDE_NEXT 20
 `define ILL_PWB_TAPS_QUEUE_DEPTH 16
 
+// Sequencer: angle fields and band plan entries, planner to issue
+`define ILL_PWB_ANGLE_FIELDS_W 96
+`define ILL_PWB_ANGLE_BUS_W 1536
+`define ILL_PWB_ANGLE_ORIGIN 31:0
+`define ILL_PWB_ANGLE_ROW_A 63:32
+`define ILL_PWB_ANGLE_COL_A 95:64
+`define ILL_PWB_PE_TX0 41:0
+`define ILL_PWB_PE_KLO 63:42
+`define ILL_PWB_PE_ANGLE 67:64
+`define ILL_PWB_PE_ROW0 80:68
+`define ILL_PWB_PE_ROWS 93:81
+`define ILL_PWB_PE_FIRST_ANGLE 94
+`define ILL_PWB_PE_LAST_ANGLE 95
+`define ILL_PWB_PE_LAST_BAND 96
+`define ILL_PWB_PE_W 97
+
 `endif
