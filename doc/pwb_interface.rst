@@ -234,7 +234,9 @@ A descriptor is 384 bytes at a 16-byte aligned address, little-endian 32-bit wor
      - 31:0
      - Signed, T/64 per column with 16 fractional bits
 
-Channel data of angle a, channel i, sample k is the 16-bit signed sample at ``CH_BASE`` + a ``CH_ANGLE_STRIDE`` + i ``CH_LINE_STRIDE`` + 2 k. Angles beyond A are not read.
+Channel data of angle a, channel i, sample k is the 16-bit signed sample at ``CH_BASE`` + a ``CH_ANGLE_STRIDE`` + i ``CH_LINE_STRIDE`` + 2 k. The strides are unsigned. Angles beyond A are not read. Software rounds ``ORIGIN``, ``ROW_A`` and ``COL_A`` to the nearest value of their resolution.
+
+The output lines must not overlap the channel data, the descriptor or another job's output. Channel data is read band by band while output is written, so an overlap gives an undefined frame. No rule checks it.
 
 Submits and the entry check
 ---------------------------

@@ -30,11 +30,19 @@ Software computes the fields from the steering angle theta: row_a = 32 cos(theta
 Receive term
 ~~~~~~~~~~~~
 
-For a lateral offset d16 (1/16 sample lengths, signed) the receive term in T/16 is
+For a lateral offset d16 (1/16 sample lengths, signed) the receive path in T/16, rounded half up, is
 
     rx(n, d16) = round(sqrt(64 n^2 + d16^2))
 
-with round-half-up. It is the unique integer r with r = 0 when the radicand N = 64 n^2 + d16^2 is zero, and otherwise r^2 - r < N <= r^2 + r. A tie cannot occur, because N is an integer.
+It is the unique integer r with r = 0 when the radicand N = 64 n^2 + d16^2 is zero, and otherwise r^2 - r < N <= r^2 + r. A tie cannot occur, because N is an integer. The generators track r and the residual e = N - r^2 row by row. The position uses the receive path rounded to T/64,
+
+    rx64(n, d16) = round(4 sqrt(N)) = 4 r + q
+
+where q = 0 when r = 0, and otherwise q is -2 plus the number of these four conditions that hold:
+
+    64 e >= -48 r + 9,   64 e >= -16 r + 1,   64 e >= 16 r + 1,   64 e >= 48 r + 9
+
+Each condition is (4 r + j + 1/2)^2 <= 16 N for j = -2 to 1, and e in (-r, r] leaves q in -2 to 2, so four compares per generator give the finer rounding with no square root of its own. A receive term in T/16 would leave an error near -36 dB for one angle at four samples per period, because its rounding does not average out over the aperture well enough.
 
 Sample position
 ~~~~~~~~~~~~~~~
@@ -45,7 +53,7 @@ The 256 taps of a row are two lanes of 128 channels. Lane 0 beamforms column c a
 
 so lane 0 channel i uses generator j = i and lane 1 channel i uses generator j = i - 1. In the position of a tap, lane L (column c_L) at row n and channel i is
 
-    s = txr(a, n, c_L) + 4 rx(n, d16) - t0
+    s = txr(a, n, c_L) + rx64(n, d16) - t0
 
 in T/64, where t0 is the descriptor's acquisition start (unsigned, T/64). The sample index and interpolation fraction are
 
@@ -121,11 +129,11 @@ With n1 = n0 + Z - 1, the fit test of angle a is
     klo = 16 floor(slo / 1024)
     dspan16 = max(x16(Nx - 1), 127 p16 - x16(0))
     dmax16 = min(a16(n1) - 1, dspan16)
-    shi = max(txr(a, n1, 0), txr(a, n1, Nx - 1)) + 4 rx(n1, dmax16) - t0
+    shi = max(txr(a, n1, 0), txr(a, n1, Nx - 1)) + rx64(n1, dmax16) - t0
     khi = (shi >>> 6) + 1
     fit holds when khi - klo <= 511
 
-Every tap reads k >= klo, because rx(n, d16) >= 8 n and txr rises with n and is monotonic in c. Every tap that is inside its aperture at some row of the band reads k + 1 <= khi at every row of the band, because its position never falls. So the half holds every sample that an in-aperture tap reads. The fit test is monotonic in Z, so the largest Z is well defined and any search that finds it is correct.
+Every tap reads k >= klo, because rx64(n, d16) >= 32 n and txr rises with n and is monotonic in c. Every tap that is inside its aperture at some row of the band reads k + 1 <= khi at every row of the band, because its position never falls. So the half holds every sample that an in-aperture tap reads. The fit test is monotonic in Z, so the largest Z is well defined and any search that finds it is correct.
 
 When Z = 1 fails for some band, a single row cannot fit the channel buffer, and the job is illegal with code ROW_FIT. The entry check runs the planner over every band of the job before any channel data is read, so such a job reads and writes nothing.
 
@@ -229,7 +237,7 @@ The sequencer holds the job configuration (``cfg``, fields ``ILL_PWB_CFG_*``, an
      - Pulse when the last read of the last pass of a half's band and angle has been issued. The sequencer then clears ``half_filled`` and may refill that half.
    * - delay to taps
      - ``row_valid``, ``row_ready``, ``row_base0``, ``row_base1``, ``row_rx``, ``row_weight``, ``row_first``, ``row_last``, ``row_half``, ``row_half_last``, ``row_lane1``
-     - One row: txr - t0 of each lane (signed T/64), rx of the 129 generators (generator j + 1 in slot j + 1) and their weights, first and last row of the pass, the pass's half, its half-last flag and lane 1 valid.
+     - One row: txr - t0 of each lane (signed T/64), rx64 of the 129 generators (generator j + 1 in slot j + 1) and their weights, first and last row of the pass, the pass's half, its half-last flag and lane 1 valid.
    * - taps to chbuf
      - ``rd_half``, ``rd_en[15:0]``, ``rd_addr``, ``rd_data``
      - Bank b holds channels b, b + 16 and so on. Channel ch, word w is at bank ch & 15, address 32 (ch >>> 4) + w. Read data is valid in the cycle after ``rd_en``.
@@ -252,7 +260,7 @@ The sequencer holds the job configuration (``cfg``, fields ``ILL_PWB_CFG_*``, an
      - ``saturated``
      - Saturation count of the running job, cleared by ``job_flush`` and at job start.
 
-Port names follow the table. A unit that sends a handshake names its ports ``m_<name>_valid``, ``m_<name>_ready`` and ``m_<name>_<field>``, and the unit that receives it uses ``s_`` (for example ``m_fill_valid`` in the sequencer and ``s_fill_valid`` in the DMA, ``m_desc_beat_data`` in the DMA and ``s_desc_beat_data`` in the sequencer). Pulses and levels keep the names of the table (``job_done``, ``half_filled``, ``fill_done``). Wide row buses are packed with slot 0 in the low bits: ``row_rx`` has 129 slots of 17 bits, ``row_weight`` 129 slots of 8 bits, ``rd_addr`` 16 slots of 8 bits and ``rd_data`` 16 slots of 256 bits. Every unit has ``aclk`` and ``aresetn``, and the datapath units take ``cfg``, ``cfg_apod`` and ``job_flush``.
+Port names follow the table. A unit that sends a handshake names its ports ``m_<name>_valid``, ``m_<name>_ready`` and ``m_<name>_<field>``, and the unit that receives it uses ``s_`` (for example ``m_fill_valid`` in the sequencer and ``s_fill_valid`` in the DMA, ``m_desc_beat_data`` in the DMA and ``s_desc_beat_data`` in the sequencer). Pulses and levels keep the names of the table (``job_done``, ``half_filled``, ``fill_done``). Wide row buses are packed with slot 0 in the low bits: ``row_rx`` has 129 slots of 19 bits (``ILL_PWB_RX64_W``), ``row_weight`` 129 slots of 8 bits, ``rd_addr`` 16 slots of 8 bits and ``rd_data`` 16 slots of 256 bits. Every unit has ``aclk`` and ``aresetn``, and the datapath units take ``cfg``, ``cfg_apod`` and ``job_flush``.
 
 ``ill_pwb_isqrt`` is a pipeline that takes one radicand a cycle (``s_valid``, ``s_radicand`` of 34 bits, ``s_tag``) and returns, a fixed number of cycles later, ``m_valid``, ``m_root`` = rx and ``m_residual`` = radicand - root^2 (signed) with the same tag. It has no ready, so its users must take every result.
 
@@ -263,7 +271,7 @@ A generator holds r = rx(n, d16) and the residual e = 64 n^2 + d16^2 - r^2. Movi
 
     e + 64 (2 n + 1) - s (2 r + s) <= r + s
 
-and the new residual is e + 64 (2 n + 1) - s (2 r + s). Every step from 0 to 8 is tested in every row, because near n = 0 the step changes by several units from one row to the next. The loader sets each generator to its exact state at the pass's first row through ``ill_pwb_isqrt`` while the previous pass runs.
+and the new residual is e + 64 (2 n + 1) - s (2 r + s). The generator's output rx64 = 4 r + q is formed from the new r and e. Every step from 0 to 8 is tested in every row, because near n = 0 the step changes by several units from one row to the next. The loader sets each generator to its exact state at the pass's first row through ``ill_pwb_isqrt`` while the previous pass runs.
 
 Invariants
 ~~~~~~~~~~
@@ -273,6 +281,6 @@ The checkers assert these in simulation:
 - Every output pixel is written exactly once, and no byte outside the output lines is written.
 - No read leaves a channel's recorded samples: every read burst lies within the 16-byte beats that hold bytes of samples k_start to k_end of one channel.
 - No tap inside its aperture reads a sample outside its half's klo to klo + 511.
-- Every receive value equals rx(n, d16).
+- Every receive value equals rx64(n, d16).
 - No accumulator word is written twice by one angle of a band.
 - Updates of one accumulator entry happen in angle order.
