@@ -1,0 +1,650 @@
+// Band planner
+
+`include "ill_pwb_defs.vh"
+
+module ill_pwb_seq_plan (
+    input wire aclk,
+    input wire aresetn,
+    input wire flush,
+    input wire start,
+    input wire emit,
+
+    // Job
+    input wire [`ILL_PWB_ANGLE_W-1:0] angle_last,
+    input wire [`ILL_PWB_COLUMN_W-1:0] column_last,
+    input wire [`ILL_PWB_ROW_W-1:0] row_first,
+    input wire [`ILL_PWB_ROW_W-1:0] row_last,
+    input wire [`ILL_PWB_ROWS_W-1:0] band_limit,
+    input wire [`ILL_PWB_SLOPE_W-1:0] slope,
+    input wire [`ILL_PWB_AMIN16_W-1:0] amin16,
+    input wire [`ILL_PWB_XPOS_W-1:0] span16,
+    input wire [`ILL_PWB_T0_W-1:0] t0,
+    input wire [`ILL_PWB_ANGLE_BUS_W-1:0] angle_fields,
+
+    // Whole plan
+    output wire done,
+    output wire fail,
+    output wire [`ILL_PWB_ROWS_W-1:0] first_rows,
+    output wire [`ILL_PWB_BANDS_W-1:0] bands,
+
+    // One entry per band and angle
+    output wire m_entry_valid,
+    input wire m_entry_ready,
+    output wire [`ILL_PWB_PE_W-1:0] m_entry_data
+);
+
+  localparam ANGLE_W = `ILL_PWB_ANGLE_W;
+  localparam ROW_W = `ILL_PWB_ROW_W;
+  localparam ROWS_W = `ILL_PWB_ROWS_W;
+  localparam FIELDS_W = `ILL_PWB_ANGLE_FIELDS_W;
+  localparam TX_W = `ILL_PWB_TX_W;
+  localparam TXR_W = TX_W - `ILL_PWB_TX_FRAC;
+  localparam ROW_A_USED_W = 22;
+  localparam ROW_PRODUCT_W = ROW_W + ROW_A_USED_W;
+  localparam COL_PRODUCT_W = `ILL_PWB_COLUMN_W + `ILL_PWB_COL_A_W + 1;
+  localparam ORIGIN_SHIFT = `ILL_PWB_TX_FRAC - `ILL_PWB_ORIGIN_FRAC;
+  localparam OFFSET_W = 22;
+  localparam LOW_W = TXR_W + 1;
+  localparam BLOCK_SHIFT = 10;
+  localparam BLOCK_W = LOW_W - BLOCK_SHIFT;
+  localparam KLO_SHIFT = 4;
+  localparam MARGIN_W = 29;
+  localparam SLOPE_PRODUCT_W = ROW_W + `ILL_PWB_SLOPE_W;
+  localparam APERTURE_W = SLOPE_PRODUCT_W - BLOCK_SHIFT;
+  localparam SPAN_W = `ILL_PWB_XPOS_W;
+  localparam SQUARE_W = 2 * SPAN_W;
+  localparam ROW_SQUARE_W = 2 * ROW_W;
+  localparam RADICAND_W = `ILL_PWB_RADICAND_W;
+  localparam RX_W = `ILL_PWB_RX_W;
+  localparam COUNT_W = ANGLE_W + 1;
+
+  // Half-open limit of the fit: 64 x 511 plus t0
+  localparam [MARGIN_W-1:0] HALF_MARGIN = 64 * (`ILL_PWB_HALF_SAMPLES - 1);
+  localparam [TX_W-1:0] TX_HALF = 1 << (`ILL_PWB_TX_FRAC - 1);
+  localparam [MARGIN_W-1:0] MARGIN_MAX = {1'b0, {(MARGIN_W - 1) {1'b1}}};
+
+  // Slot kinds through the transmit pipeline
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_LOW = 2'd0;
+  localparam [KIND_W-1:0] KIND_FIT = 2'd1;
+  localparam [KIND_W-1:0] KIND_EMIT = 2'd2;
+
+  // Planner states
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] STATE_IDLE = 4'd0;
+  localparam [STATE_W-1:0] STATE_BAND = 4'd1;
+  localparam [STATE_W-1:0] STATE_LOW = 4'd2;
+  localparam [STATE_W-1:0] STATE_SETUP = 4'd3;
+  localparam [STATE_W-1:0] STATE_ISSUE = 4'd4;
+  localparam [STATE_W-1:0] STATE_WAIT = 4'd5;
+  localparam [STATE_W-1:0] STATE_DECIDE = 4'd6;
+  localparam [STATE_W-1:0] STATE_CLOSE = 4'd7;
+  localparam [STATE_W-1:0] STATE_EMIT = 4'd8;
+  localparam [STATE_W-1:0] STATE_NEXT = 4'd9;
+  localparam [STATE_W-1:0] STATE_DONE = 4'd10;
+
+  reg [STATE_W-1:0] state_reg;
+  reg [STATE_W-1:0] state_next;
+  reg emit_mode_reg;
+
+  // Band and search
+  reg [ROW_W-1:0] row0_reg;
+  reg [ROW_W-1:0] row0_before_reg;
+  reg [ROWS_W-1:0] rows_left_reg;
+  reg [OFFSET_W-1:0] low_offset_reg;
+  reg [ROWS_W-1:0] good_reg;
+  reg [ROWS_W-1:0] top_reg;
+  reg [ROWS_W-1:0] middle_reg;
+  reg [ROW_W-1:0] row1_reg;
+  reg last_band_reg;
+  reg round_tag_reg;
+  reg [ANGLE_W-1:0] issue_angle_reg;
+  reg [COUNT_W-1:0] fit_left_reg;
+  reg emit_busy_reg;
+  reg [BLOCK_W-1:0] block_reg[0:`ILL_PWB_MAX_ANGLES-1];
+
+  // Plan totals
+  reg [`ILL_PWB_BANDS_W-1:0] bands_reg;
+  reg [ROWS_W-1:0] first_rows_reg;
+  reg done_reg;
+  reg fail_reg;
+
+  // Transmit pipeline
+  reg slot_valid_reg;
+  reg [KIND_W-1:0] slot_kind_reg;
+  reg [ANGLE_W-1:0] slot_angle_reg;
+  reg [ROW_W-1:0] slot_row_reg;
+  reg fetch_valid_reg;
+  reg [KIND_W-1:0] fetch_kind_reg;
+  reg [ANGLE_W-1:0] fetch_angle_reg;
+  reg [ROW_W-1:0] fetch_row_reg;
+  reg [`ILL_PWB_COLUMN_W-1:0] fetch_column_reg;
+  reg [`ILL_PWB_ROW_A_W-1:0] fetch_origin_reg;
+  reg [ROW_A_USED_W-1:0] fetch_row_a_reg;
+  reg [`ILL_PWB_COL_A_W-1:0] fetch_col_a_reg;
+  reg product_valid_reg;
+  reg [KIND_W-1:0] product_kind_reg;
+  reg [ANGLE_W-1:0] product_angle_reg;
+  reg [`ILL_PWB_ROW_A_W-1:0] product_origin_reg;
+  reg [ROW_PRODUCT_W-1:0] row_product_reg;
+  reg [COL_PRODUCT_W-1:0] col_product_reg;
+  reg base_valid_reg;
+  reg [KIND_W-1:0] base_kind_reg;
+  reg [ANGLE_W-1:0] base_angle_reg;
+  reg [TX_W-1:0] base_reg;
+  reg [ROW_PRODUCT_W-1:0] base_row_product_reg;
+  reg tx_valid_reg;
+  reg [KIND_W-1:0] tx_kind_reg;
+  reg [ANGLE_W-1:0] tx_angle_reg;
+  reg [TX_W-1:0] tx_reg;
+  reg margin_valid_reg;
+  reg [MARGIN_W-1:0] margin_reg;
+  reg [MARGIN_W-1:0] margin_min_reg;
+  reg [MARGIN_W-1:0] t0_margin_reg;
+
+  // Receive term of the candidate's last row
+  reg root_go_reg;
+  reg slope_valid_reg;
+  reg [APERTURE_W-1:0] slope_aperture_reg;
+  reg [ROW_SQUARE_W-1:0] row_square_reg;
+  reg offset_valid_reg;
+  reg [SPAN_W-1:0] offset_reg;
+  reg [ROW_SQUARE_W-1:0] offset_row_square_reg;
+  reg offset_square_valid_reg;
+  reg [SQUARE_W-1:0] offset_square_reg;
+  reg [ROW_SQUARE_W-1:0] radicand_row_square_reg;
+  reg radicand_valid_reg;
+  reg [RADICAND_W-1:0] radicand_reg;
+  reg root_wait_reg;
+  reg root_ready_reg;
+  reg [RX_W-1:0] root_reg;
+
+  // Entry out
+  reg entry_valid_reg;
+  reg [`ILL_PWB_PE_W-1:0] entry_data_reg;
+
+  wire root_valid;
+  wire [RX_W-1:0] root_value;
+  wire root_tag;
+
+  // The square root's residual serves the receive generators only.
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [`ILL_PWB_RESIDUAL_W-1:0] root_residual;
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire last_issue = (issue_angle_reg == angle_last);
+  wire closing = (state_reg == STATE_CLOSE);
+  wire root_take = root_wait_reg && root_valid && (root_tag == round_tag_reg);
+  wire emit_take = (state_reg == STATE_EMIT) && !emit_busy_reg && !entry_valid_reg;
+  wire [MARGIN_W-1:0] root_margin = {{(MARGIN_W - RX_W - 2) {1'b0}}, root_reg, 2'b00};
+  wire fits = ($signed(root_margin) < $signed(margin_min_reg));
+  // Halving the sum drops its low bit.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [ROWS_W:0] middle_sum = {1'b0, good_reg} + {1'b0, top_reg} + 1'b1;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [ROWS_W-1:0] middle = middle_sum[ROWS_W:1];
+
+  // Step the planner
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      STATE_IDLE: begin
+        if (start) begin
+          state_next = STATE_BAND;
+        end
+      end
+      STATE_BAND: begin
+        state_next = STATE_LOW;
+      end
+      STATE_LOW: begin
+        if (last_issue) begin
+          state_next = STATE_SETUP;
+        end
+      end
+      STATE_SETUP: begin
+        state_next = (good_reg == top_reg) ? STATE_CLOSE : STATE_ISSUE;
+      end
+      STATE_ISSUE: begin
+        if (last_issue) begin
+          state_next = STATE_WAIT;
+        end
+      end
+      STATE_WAIT: begin
+        if (root_ready_reg && (fit_left_reg == {COUNT_W{1'b0}})) begin
+          state_next = STATE_DECIDE;
+        end
+      end
+      STATE_DECIDE: begin
+        state_next = STATE_SETUP;
+      end
+      STATE_CLOSE: begin
+        if (good_reg == {ROWS_W{1'b0}}) begin
+          state_next = STATE_DONE;
+        end else if (emit_mode_reg) begin
+          state_next = STATE_EMIT;
+        end else begin
+          state_next = STATE_NEXT;
+        end
+      end
+      STATE_EMIT: begin
+        if (emit_take && last_issue) begin
+          state_next = STATE_NEXT;
+        end
+      end
+      STATE_NEXT: begin
+        if (!emit_busy_reg) begin
+          state_next = last_band_reg ? STATE_DONE : STATE_BAND;
+        end
+      end
+      default: begin
+        state_next = STATE_IDLE;
+      end
+    endcase
+  end
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      state_reg <= STATE_IDLE;
+    end else begin
+      state_reg <= state_next;
+    end
+  end
+
+  // Open a band
+  wire [  ROWS_W-1:0] rows_left = row_last - row0_reg + 1'b1;
+  wire [  ROWS_W-1:0] band_top = (rows_left < band_limit) ? rows_left : band_limit;
+  wire [OFFSET_W-1:0] row0_offset = {{(OFFSET_W - ROW_W - 5) {1'b0}}, row0_reg, 5'd0};
+  wire [OFFSET_W-1:0] t0_wide = {{(OFFSET_W - `ILL_PWB_T0_W) {1'b0}}, t0};
+
+  always @(posedge aclk) begin
+    if (start) begin
+      emit_mode_reg <= emit;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (state_reg == STATE_IDLE) begin
+      row0_reg <= row_first;
+    end else if ((state_reg == STATE_NEXT) && !emit_busy_reg) begin
+      row0_reg <= row0_reg + good_reg;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (state_reg == STATE_BAND) begin
+      rows_left_reg <= rows_left;
+      top_reg <= band_top;
+      good_reg <= {ROWS_W{1'b0}};
+      row0_before_reg <= row0_reg - 1'b1;
+      low_offset_reg <= row0_offset - t0_wide;
+      t0_margin_reg <= HALF_MARGIN + {{(MARGIN_W - `ILL_PWB_T0_W) {1'b0}}, t0};
+    end else if (state_reg == STATE_DECIDE) begin
+      if (fits) begin
+        good_reg <= middle_reg;
+      end else begin
+        top_reg <= middle_reg - 1'b1;
+      end
+    end
+  end
+
+  // Pick the candidate halfway up, and its last row
+  always @(posedge aclk) begin
+    if (state_reg == STATE_SETUP) begin
+      middle_reg <= middle;
+      row1_reg   <= row0_before_reg + middle;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (closing) begin
+      last_band_reg <= (good_reg == rows_left_reg);
+    end
+  end
+
+  // Issue one angle a cycle
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      issue_angle_reg <= {ANGLE_W{1'b0}};
+    end else if ((state_reg == STATE_LOW) || (state_reg == STATE_ISSUE) || emit_take) begin
+      issue_angle_reg <= last_issue ? {ANGLE_W{1'b0}} : issue_angle_reg + 1'b1;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      slot_valid_reg <= 1'b0;
+    end else begin
+      slot_valid_reg <= (state_reg == STATE_LOW) || (state_reg == STATE_ISSUE) || emit_take;
+    end
+  end
+
+  always @(posedge aclk) begin
+    slot_angle_reg <= issue_angle_reg;
+    if (state_reg == STATE_LOW) begin
+      slot_kind_reg <= KIND_LOW;
+      slot_row_reg  <= row0_reg;
+    end else if (state_reg == STATE_ISSUE) begin
+      slot_kind_reg <= KIND_FIT;
+      slot_row_reg  <= row1_reg;
+    end else begin
+      slot_kind_reg <= KIND_EMIT;
+      slot_row_reg  <= row0_reg;
+    end
+  end
+
+  // Fetch the angle's fields. The lowest transmit term of a row is at the
+  // column where col_a points down, the highest where it points up.
+  wire [FIELDS_W-1:0] slot_fields = angle_fields[FIELDS_W*slot_angle_reg+:FIELDS_W];
+  wire [`ILL_PWB_COL_A_W-1:0] slot_col_a = slot_fields[`ILL_PWB_ANGLE_COL_A];
+  wire col_a_down = slot_col_a[`ILL_PWB_COL_A_W-1];
+  wire at_last_column = (slot_kind_reg == KIND_LOW) ? col_a_down : (slot_kind_reg == KIND_FIT) ? !col_a_down : 1'b0;
+
+  // Row_a is checked to lie in 0 to 2^21 before any band is planned, so its
+  // upper bits are zero.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [`ILL_PWB_ROW_A_W-1:0] slot_row_a = slot_fields[`ILL_PWB_ANGLE_ROW_A];
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      fetch_valid_reg <= 1'b0;
+    end else begin
+      fetch_valid_reg <= slot_valid_reg;
+    end
+  end
+
+  always @(posedge aclk) begin
+    fetch_kind_reg <= slot_kind_reg;
+    fetch_angle_reg <= slot_angle_reg;
+    fetch_row_reg <= slot_row_reg;
+    fetch_column_reg <= at_last_column ? column_last : {`ILL_PWB_COLUMN_W{1'b0}};
+    fetch_origin_reg <= slot_fields[`ILL_PWB_ANGLE_ORIGIN];
+    fetch_row_a_reg <= slot_row_a[ROW_A_USED_W-1:0];
+    fetch_col_a_reg <= slot_col_a;
+  end
+
+  // Multiply by the row and the column
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      product_valid_reg <= 1'b0;
+    end else begin
+      product_valid_reg <= fetch_valid_reg;
+    end
+  end
+
+  always @(posedge aclk) begin
+    product_kind_reg <= fetch_kind_reg;
+    product_angle_reg <= fetch_angle_reg;
+    product_origin_reg <= fetch_origin_reg;
+    row_product_reg <= fetch_row_reg * fetch_row_a_reg;
+    col_product_reg <= $signed({1'b0, fetch_column_reg}) * $signed(fetch_col_a_reg);
+  end
+
+  // Add the origin, the column term and the rounding half
+  wire [TX_W-1:0] origin_wide = {
+    {(TX_W - `ILL_PWB_ROW_A_W - ORIGIN_SHIFT) {product_origin_reg[`ILL_PWB_ROW_A_W-1]}},
+    product_origin_reg,
+    {ORIGIN_SHIFT{1'b0}}
+  };
+  wire [TX_W-1:0] col_wide = {
+    {(TX_W - COL_PRODUCT_W) {col_product_reg[COL_PRODUCT_W-1]}}, col_product_reg
+  };
+  wire [TX_W-1:0] rounding = (product_kind_reg == KIND_EMIT) ? {TX_W{1'b0}} : TX_HALF;
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      base_valid_reg <= 1'b0;
+    end else begin
+      base_valid_reg <= product_valid_reg;
+    end
+  end
+
+  always @(posedge aclk) begin
+    base_kind_reg <= product_kind_reg;
+    base_angle_reg <= product_angle_reg;
+    base_reg <= origin_wide + col_wide + rounding;
+    base_row_product_reg <= row_product_reg;
+  end
+
+  // Add the row term
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      tx_valid_reg <= 1'b0;
+    end else begin
+      tx_valid_reg <= base_valid_reg;
+    end
+  end
+
+  always @(posedge aclk) begin
+    tx_kind_reg <= base_kind_reg;
+    tx_angle_reg <= base_angle_reg;
+    tx_reg <= base_reg + {{(TX_W - ROW_PRODUCT_W) {1'b0}}, base_row_product_reg};
+  end
+
+  // Round to T/64 and use the slot
+  wire [TXR_W-1:0] txr = tx_reg[TX_W-1:`ILL_PWB_TX_FRAC];
+  wire [LOW_W-1:0] txr_wide = {txr[TXR_W-1], txr};
+  wire [LOW_W-1:0] offset_wide = {
+    {(LOW_W - OFFSET_W) {low_offset_reg[OFFSET_W-1]}}, low_offset_reg
+  };
+  // The block of 1024 T/64 is the floor, so the low bits of the sum go.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [LOW_W-1:0] low_sum = txr_wide + offset_wide;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [BLOCK_W-1:0] tx_block = block_reg[tx_angle_reg];
+  wire [MARGIN_W-1:0] block_wide = {
+    {(MARGIN_W - BLOCK_W - BLOCK_SHIFT) {tx_block[BLOCK_W-1]}}, tx_block, {BLOCK_SHIFT{1'b0}}
+  };
+  wire [MARGIN_W-1:0] txr_margin = {{(MARGIN_W - TXR_W) {txr[TXR_W-1]}}, txr};
+  wire [`ILL_PWB_KIDX_W-1:0] tx_klo = {
+    {(`ILL_PWB_KIDX_W - BLOCK_W - KLO_SHIFT) {tx_block[BLOCK_W-1]}}, tx_block, {KLO_SHIFT{1'b0}}
+  };
+  wire tx_low = tx_valid_reg && (tx_kind_reg == KIND_LOW);
+  wire tx_fit = tx_valid_reg && (tx_kind_reg == KIND_FIT);
+  wire tx_emit = tx_valid_reg && (tx_kind_reg == KIND_EMIT);
+
+  // Keep the lowest sample of each angle's band in blocks of 1024 T/64
+  always @(posedge aclk) begin
+    if (tx_low) begin
+      block_reg[tx_angle_reg] <= low_sum[LOW_W-1:BLOCK_SHIFT];
+    end
+  end
+
+  // Take the smallest margin over the angles. With klo = 16 floor(slo / 1024),
+  // khi - klo <= 511 is 4 rx < 1024 floor(slo / 1024) + 64 x 511 + t0 - txr(n1),
+  // so one root serves every angle.
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      margin_valid_reg <= 1'b0;
+    end else begin
+      margin_valid_reg <= tx_fit;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (tx_fit) begin
+      margin_reg <= block_wide + t0_margin_reg - txr_margin;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (state_reg == STATE_SETUP) begin
+      margin_min_reg <= MARGIN_MAX;
+    end else if (margin_valid_reg && ($signed(margin_reg) < $signed(margin_min_reg))) begin
+      margin_min_reg <= margin_reg;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      fit_left_reg <= {COUNT_W{1'b0}};
+    end else if (state_reg == STATE_SETUP) begin
+      fit_left_reg <= {1'b0, angle_last} + 1'b1;
+    end else if (margin_valid_reg) begin
+      fit_left_reg <= fit_left_reg - 1'b1;
+    end
+  end
+
+  // Square the candidate's last row and find its half-aperture. The floor of
+  // n G / 1024 drops the low product bits.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [SLOPE_PRODUCT_W-1:0] slope_product = row1_reg * slope;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      root_go_reg <= 1'b0;
+      slope_valid_reg <= 1'b0;
+      offset_valid_reg <= 1'b0;
+      offset_square_valid_reg <= 1'b0;
+      radicand_valid_reg <= 1'b0;
+    end else begin
+      root_go_reg <= (state_reg == STATE_SETUP) && (good_reg != top_reg);
+      slope_valid_reg <= root_go_reg;
+      offset_valid_reg <= slope_valid_reg;
+      offset_square_valid_reg <= offset_valid_reg;
+      radicand_valid_reg <= offset_square_valid_reg;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (root_go_reg) begin
+      slope_aperture_reg <= slope_product[SLOPE_PRODUCT_W-1:BLOCK_SHIFT];
+      row_square_reg <= row1_reg * row1_reg;
+    end
+  end
+
+  // Widest in-aperture offset: a16 - 1, but no more than the array's span
+  wire [APERTURE_W-1:0] amin_wide = {{(APERTURE_W - `ILL_PWB_AMIN16_W) {1'b0}}, amin16};
+  wire [APERTURE_W-1:0] aperture = (slope_aperture_reg > amin_wide) ? slope_aperture_reg : amin_wide;
+  wire [SPAN_W-1:0] aperture_less = aperture[SPAN_W-1:0] - 1'b1;
+  wire [APERTURE_W-1:0] span_wide = {{(APERTURE_W - SPAN_W) {1'b0}}, span16};
+
+  always @(posedge aclk) begin
+    if (slope_valid_reg) begin
+      offset_reg <= (aperture > span_wide) ? span16 : aperture_less;
+      offset_row_square_reg <= row_square_reg;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (offset_valid_reg) begin
+      offset_square_reg <= offset_reg * offset_reg;
+      radicand_row_square_reg <= offset_row_square_reg;
+    end
+  end
+
+  // Add 64 n1^2 and the offset's square
+  always @(posedge aclk) begin
+    if (offset_square_valid_reg) begin
+      radicand_reg <= {{(RADICAND_W - ROW_SQUARE_W - 6) {1'b0}}, radicand_row_square_reg, 6'd0} +
+          {{(RADICAND_W - SQUARE_W) {1'b0}}, offset_square_reg};
+    end
+  end
+
+  ill_pwb_isqrt #(
+      .TAG_W(1)
+  ) u_isqrt (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .s_valid(radicand_valid_reg),
+      .s_radicand(radicand_reg),
+      .s_tag(round_tag_reg),
+      .m_valid(root_valid),
+      .m_root(root_value),
+      .m_residual(root_residual),
+      .m_tag(root_tag)
+  );
+
+  // Take the root of this round only
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      round_tag_reg  <= 1'b0;
+      root_wait_reg  <= 1'b0;
+      root_ready_reg <= 1'b0;
+    end else begin
+      if (state_reg == STATE_DECIDE) begin
+        round_tag_reg  <= !round_tag_reg;
+        root_ready_reg <= 1'b0;
+      end else if (root_take) begin
+        root_ready_reg <= 1'b1;
+      end
+      if (root_go_reg) begin
+        root_wait_reg <= 1'b1;
+      end else if (root_take) begin
+        root_wait_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (root_take) begin
+      root_reg <= root_value;
+    end
+  end
+
+  // Hand out the band's entries, one in flight at a time
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      emit_busy_reg   <= 1'b0;
+      entry_valid_reg <= 1'b0;
+    end else begin
+      if (emit_take) begin
+        emit_busy_reg <= 1'b1;
+      end else if (tx_emit) begin
+        emit_busy_reg <= 1'b0;
+      end
+      if (tx_emit) begin
+        entry_valid_reg <= 1'b1;
+      end else if (m_entry_ready) begin
+        entry_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (tx_emit) begin
+      entry_data_reg[`ILL_PWB_PE_TX0] <= tx_reg;
+      entry_data_reg[`ILL_PWB_PE_KLO] <= tx_klo;
+      entry_data_reg[`ILL_PWB_PE_ANGLE] <= tx_angle_reg;
+      entry_data_reg[`ILL_PWB_PE_ROW0] <= row0_reg;
+      entry_data_reg[`ILL_PWB_PE_ROWS] <= good_reg;
+      entry_data_reg[`ILL_PWB_PE_FIRST_ANGLE] <= (tx_angle_reg == {ANGLE_W{1'b0}});
+      entry_data_reg[`ILL_PWB_PE_LAST_ANGLE] <= (tx_angle_reg == angle_last);
+      entry_data_reg[`ILL_PWB_PE_LAST_BAND] <= last_band_reg;
+    end
+  end
+
+  // Count the bands and report the plan
+  always @(posedge aclk) begin
+    if (!aresetn || flush) begin
+      done_reg  <= 1'b0;
+      fail_reg  <= 1'b0;
+      bands_reg <= {`ILL_PWB_BANDS_W{1'b0}};
+    end else begin
+      done_reg <= (state_reg == STATE_DONE);
+      if (start) begin
+        fail_reg  <= 1'b0;
+        bands_reg <= {`ILL_PWB_BANDS_W{1'b0}};
+      end else if (closing && (good_reg == {ROWS_W{1'b0}})) begin
+        fail_reg <= 1'b1;
+      end else if ((state_reg == STATE_NEXT) && !emit_busy_reg) begin
+        bands_reg <= bands_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge aclk) begin
+    if ((state_reg == STATE_NEXT) && !emit_busy_reg && (bands_reg == {`ILL_PWB_BANDS_W{1'b0}})) begin
+      first_rows_reg <= good_reg;
+    end
+  end
+
+  assign done = done_reg;
+  assign fail = fail_reg;
+  assign first_rows = first_rows_reg;
+  assign bands = bands_reg;
+  assign m_entry_valid = entry_valid_reg;
+  assign m_entry_data = entry_data_reg;
+
+endmodule
