@@ -1,0 +1,43 @@
+// Checker bind for the beamformer sequencer
+
+`include "ill_pwb_defs.vh"
+
+bind ill_pwb_seq ill_pwb_seq_checker u_seq_checker (
+    .aclk(aclk),
+    .aresetn(aresetn),
+    .s_job_valid(s_job_valid),
+    .s_job_ready(s_job_ready),
+    .job_done(job_done),
+    .done_code(done_status[`ILL_PWB_CODE_W-1:0]),
+    .checking(checking),
+    .plan_valid(plan_valid),
+    .plan_rows(plan_rows),
+    .job_flush(job_flush),
+    .m_desc_valid(m_desc_valid),
+    .m_desc_ready(m_desc_ready),
+    .m_desc_addr(m_desc_addr),
+    .m_fill_valid(m_fill_valid),
+    .m_fill_ready(m_fill_ready),
+    .m_fill_data(m_fill_data),
+    .fill_done(fill_done),
+    .half_filled(half_filled),
+    .half_release(half_release),
+    .m_pass_valid(m_pass_valid),
+    .m_pass_ready(m_pass_ready),
+    .m_pass_data(m_pass_data),
+    .m_cpass_valid(m_cpass_valid),
+    .m_cpass_ready(m_cpass_ready),
+    .m_cpass_data(m_cpass_data),
+    .m_seg_valid(m_seg_valid),
+    .m_seg_ready(m_seg_ready),
+    .m_seg_data(m_seg_data),
+    .out_done(out_done),
+    .dma_error(dma_error),
+    .dma_quiet(dma_quiet),
+    .angle_last(angle_last),
+    .pass_last(pass_last),
+    .row_first(row_first),
+    .row_last(row_last),
+    .plan_closing(u_plan.closing),
+    .plan_good(u_plan.good_reg)
+);
