@@ -56,12 +56,22 @@ module ill_pwb_seq_plan (
   localparam ROW_SQUARE_W = 2 * ROW_W;
   localparam RADICAND_W = `ILL_PWB_RADICAND_W;
   localparam RX_W = `ILL_PWB_RX_W;
+  localparam RX64_W = `ILL_PWB_RX64_W;
+  localparam RESIDUAL_W = `ILL_PWB_RESIDUAL_W;
+  localparam ROUND_W = RX_W + 10;
+  localparam TRIPLE_W = RX_W + 2;
+  localparam QUARTERS = 4;
   localparam COUNT_W = ANGLE_W + 1;
 
   // Half-open limit of the fit: 64 x 511 plus t0
   localparam [MARGIN_W-1:0] HALF_MARGIN = 64 * (`ILL_PWB_HALF_SAMPLES - 1);
   localparam [TX_W-1:0] TX_HALF = 1 << (`ILL_PWB_TX_FRAC - 1);
   localparam [MARGIN_W-1:0] MARGIN_MAX = {1'b0, {(MARGIN_W - 1) {1'b1}}};
+
+  // Quarter-step rounding of the root: 64 e against 16 r or 48 r plus 1 or 9
+  localparam [ROUND_W-1:0] QUARTER_NEAR = 1;
+  localparam [ROUND_W-1:0] QUARTER_FAR = 9;
+  localparam [RX64_W-1:0] RX64_LOW = 2;
 
   // Slot kinds through the transmit pipeline
   localparam KIND_W = 2;
@@ -157,7 +167,13 @@ module ill_pwb_seq_plan (
   reg [RADICAND_W-1:0] radicand_reg;
   reg root_wait_reg;
   reg root_ready_reg;
+  reg root_held_reg;
   reg [RX_W-1:0] root_reg;
+  reg [RESIDUAL_W-1:0] residual_reg;
+  reg [TRIPLE_W-1:0] root_triple_reg;
+  reg quarter_valid_reg;
+  reg [QUARTERS-1:0] quarter_reg;
+  reg [RX64_W-1:0] rx64_reg;
 
   // Entry out
   reg entry_valid_reg;
@@ -167,17 +183,14 @@ module ill_pwb_seq_plan (
   wire [RX_W-1:0] root_value;
   wire root_tag;
 
-  // The square root's residual serves the receive generators only.
-  // verilator lint_off UNUSEDSIGNAL
-  wire signed [`ILL_PWB_RESIDUAL_W-1:0] root_residual;
-  // verilator lint_on UNUSEDSIGNAL
+  wire [RESIDUAL_W-1:0] root_residual;
 
   wire last_issue = (issue_angle_reg == angle_last);
   wire closing = (state_reg == STATE_CLOSE);
   wire root_take = root_wait_reg && root_valid && (root_tag == round_tag_reg);
   wire emit_take = (state_reg == STATE_EMIT) && !emit_busy_reg && !entry_valid_reg;
-  wire [MARGIN_W-1:0] root_margin = {{(MARGIN_W - RX_W - 2) {1'b0}}, root_reg, 2'b00};
-  wire fits = ($signed(root_margin) < $signed(margin_min_reg));
+  wire [MARGIN_W-1:0] rx64_margin = {{(MARGIN_W - RX64_W) {1'b0}}, rx64_reg};
+  wire fits = ($signed(rx64_margin) < $signed(margin_min_reg));
   // Halving the sum drops its low bit.
   // verilator lint_off UNUSEDSIGNAL
   wire [ROWS_W:0] middle_sum = {1'b0, good_reg} + {1'b0, top_reg} + 1'b1;
@@ -556,17 +569,21 @@ module ill_pwb_seq_plan (
       .m_tag(root_tag)
   );
 
-  // Take the root of this round only
+  // Take the root of this round only, then round it to T/64
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
-      round_tag_reg  <= 1'b0;
-      root_wait_reg  <= 1'b0;
+      round_tag_reg <= 1'b0;
+      root_wait_reg <= 1'b0;
+      root_held_reg <= 1'b0;
+      quarter_valid_reg <= 1'b0;
       root_ready_reg <= 1'b0;
     end else begin
+      root_held_reg <= root_take;
+      quarter_valid_reg <= root_held_reg;
       if (state_reg == STATE_DECIDE) begin
         round_tag_reg  <= !round_tag_reg;
         root_ready_reg <= 1'b0;
-      end else if (root_take) begin
+      end else if (quarter_valid_reg) begin
         root_ready_reg <= 1'b1;
       end
       if (root_go_reg) begin
@@ -580,6 +597,41 @@ module ill_pwb_seq_plan (
   always @(posedge aclk) begin
     if (root_take) begin
       root_reg <= root_value;
+      residual_reg <= root_residual;
+      root_triple_reg <= {2'b00, root_value} + {1'b0, root_value, 1'b0};
+    end
+  end
+
+  // Count the quarter steps that (4 r + j + 1/2)^2 <= 16 N passes for j = -2
+  // to 1. The radicand is at least 15^2 here, so r is never zero.
+  wire [ROUND_W-1:0] residual_64 = {
+    {(ROUND_W - RESIDUAL_W - 6) {residual_reg[RESIDUAL_W-1]}}, residual_reg, 6'd0
+  };
+  wire [ROUND_W-1:0] root_16 = {{(ROUND_W - RX_W - 4) {1'b0}}, root_reg, 4'd0};
+  wire [ROUND_W-1:0] root_48 = {{(ROUND_W - TRIPLE_W - 4) {1'b0}}, root_triple_reg, 4'd0};
+  wire [ROUND_W-1:0] above_far_low = residual_64 + root_48 - QUARTER_FAR;
+  wire [ROUND_W-1:0] above_near_low = residual_64 + root_16 - QUARTER_NEAR;
+  wire [ROUND_W-1:0] above_near_high = residual_64 - root_16 - QUARTER_NEAR;
+  wire [ROUND_W-1:0] above_far_high = residual_64 - root_48 - QUARTER_FAR;
+
+  always @(posedge aclk) begin
+    if (root_held_reg) begin
+      quarter_reg <= {
+        !above_far_high[ROUND_W-1],
+        !above_near_high[ROUND_W-1],
+        !above_near_low[ROUND_W-1],
+        !above_far_low[ROUND_W-1]
+      };
+    end
+  end
+
+  // Form rx64 = 4 r - 2 plus the quarter steps
+  wire [2:0] quarter_count = {2'b00, quarter_reg[0]} + {2'b00, quarter_reg[1]} + {2'b00, quarter_reg[2]} +
+      {2'b00, quarter_reg[3]};
+
+  always @(posedge aclk) begin
+    if (quarter_valid_reg) begin
+      rx64_reg <= {root_reg, 2'b00} + {{(RX64_W - 3) {1'b0}}, quarter_count} - RX64_LOW;
     end
   end
 
