@@ -11,6 +11,7 @@ import numpy as np
 CHANNELS = 128
 APOD_ENTRIES = 32
 TOLERANCE = 1e-9
+RECEIVE_SAMPLES = 200000
 
 
 def field(words, offset, low, width):
@@ -98,6 +99,15 @@ def round_root(radicand):
     return root
 
 
+def receive64(radicand):
+    # 4 r + q from the root and residual, q counting the four compares
+    root = round_root(radicand)
+    residual = radicand - root * root
+    count = sum((64 * residual >= bias * root + square).astype(np.int64)
+                for bias, square in ((-48, 9), (-16, 1), (16, 1), (48, 9)))
+    return np.where(root == 0, 0, 4 * root + count - 2)
+
+
 def beamform_fixed(job, data):
     rows = np.arange(job["first_row"], job["first_row"] + job["rows"], dtype=np.int64)
     elements = np.arange(CHANNELS, dtype=np.int64)
@@ -122,8 +132,8 @@ def beamform_fixed(job, data):
             # Rounded delays in T/64
             tx = job["origin"][a] * 256 + rows * job["row_a"][a] + c * job["col_a"][a]
             txr = (tx + (1 << 15)) >> 16
-            rx = round_root(64 * rows[:, None] ** 2 + offset[None, :] ** 2)
-            position = txr[:, None] + 4 * rx - job["t0"]
+            rx = receive64(64 * rows[:, None] ** 2 + offset[None, :] ** 2)
+            position = txr[:, None] + rx - job["t0"]
             k = position >> 6
             fraction = position & 63
             v0 = np.where((k >= 0) & (k < samples), padded[elements[None, :], np.clip(k, 0, samples)], 0)
@@ -150,10 +160,13 @@ def plan(job):
     def txr(a, n, c):
         return (job["origin"][a] * 256 + n * job["row_a"][a] + c * job["col_a"][a] + (1 << 15)) >> 16
 
-    def rx(n, d16):
+    def rx64(n, d16):
         radicand = 64 * n * n + d16 * d16
         root = math.isqrt(radicand)
-        return root + 1 if radicand - root * root > root else root
+        root = root + 1 if radicand - root * root > root else root
+        residual = radicand - root * root
+        compares = [64 * residual >= bias * root + square for bias, square in ((-48, 9), (-16, 1), (16, 1), (48, 9))]
+        return 4 * root + sum(compares) - 2 if root else 0
 
     def aperture(n):
         return max(job["amin"] * job["pitch16"], (n * slope) // 1024)
@@ -163,7 +176,7 @@ def plan(job):
         klo = 16 * (low // 1024)
         span = max(x16(last), 127 * job["pitch16"] - x16(0))
         reach = min(aperture(n1) - 1, span)
-        high = max(txr(a, n1, 0), txr(a, n1, last)) + 4 * rx(n1, reach) - job["t0"]
+        high = max(txr(a, n1, 0), txr(a, n1, last)) + rx64(n1, reach) - job["t0"]
         return (high >> 6) + 1 - klo <= 511, klo
 
     bands = []
@@ -179,6 +192,17 @@ def plan(job):
         bands.append((n0, rows, [fit(a, n0, n0 + rows - 1)[1] for a in range(job["angles"])]))
         n0 += rows
     return passes, bands
+
+
+def receive_rounding():
+    # Compare 4 r + q with round(4 sqrt(N)) = (isqrt(64 N) + 1) // 2 on random and small offsets
+    rng = np.random.default_rng(1)
+    rows = np.concatenate([rng.integers(0, 8192, RECEIVE_SAMPLES), np.repeat(np.arange(16), 64)])
+    offsets = np.concatenate([rng.integers(-16384, 16385, RECEIVE_SAMPLES), np.tile(np.arange(-32, 32), 16)])
+    radicands = 64 * rows.astype(np.int64) ** 2 + offsets.astype(np.int64) ** 2
+    formula = receive64(radicands)
+    direct = np.array([(math.isqrt(64 * int(n)) + 1) // 2 for n in radicands])
+    return int((formula != direct).sum()), radicands.size
 
 
 def read_result(path):
@@ -232,6 +256,11 @@ def main():
     checks["band plan"] = passes == model_passes and bands == model_bands
     print(f"band plan: {passes} passes and {len(bands or [])} bands here, "
           f"{model_passes} passes and {len(model_bands)} bands in the model")
+
+    print("receive rounding", flush=True)
+    wrong, total = receive_rounding()
+    print(f"receive rounding: {wrong} of {total} radicands differ from round(4 sqrt(N))")
+    checks["receive rounding"] = wrong == 0
 
     for name, passed in checks.items():
         print(f"{'PASS' if passed else 'FAIL'} {name}")

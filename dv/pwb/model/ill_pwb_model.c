@@ -137,6 +137,20 @@ int64_t pwb_rx(int row, int64_t d16) {
   return (int64_t)root;
 }
 
+/* Round half up of 4 sqrt(N): (2m - 1)^2 <= 64 N < (2m + 1)^2 */
+int64_t pwb_rx64(int row, int64_t d16) {
+  uint64_t radicand = 64u * (uint64_t)row * (uint64_t)row + (uint64_t)(d16 * d16);
+  uint64_t scaled = 64u * radicand;
+  uint64_t m = (uint64_t)floor(4.0 * sqrt((double)radicand) + 0.5);
+  while ((2 * m + 1) * (2 * m + 1) <= scaled) {
+    m++;
+  }
+  while (m > 0 && (2 * m - 1) * (2 * m - 1) > scaled) {
+    m--;
+  }
+  return (int64_t)m;
+}
+
 int64_t pwb_x16(const pwb_desc_t *d, int column) {
   return d->x_first16 + (int64_t)column * d->pitch16 / d->q;
 }
@@ -186,7 +200,7 @@ static int fits(const pwb_desc_t *d, int angle, int n0, int n1, int64_t *klo) {
   int64_t span16 = max64(pwb_x16(d, last), 127 * (int64_t)d->pitch16 - pwb_x16(d, 0));
   int64_t dmax16 = min64(pwb_aperture16(d, n1) - 1, span16);
   int64_t shi = max64(pwb_txr(d, angle, n1, 0), pwb_txr(d, angle, n1, last)) +
-                4 * pwb_rx(n1, dmax16) - d->t0;
+                pwb_rx64(n1, dmax16) - d->t0;
   int64_t khi = asr(shi, 6) + 1;
   return khi - *klo <= PWB_HALF_SAMPLES - 1;
 }
@@ -345,7 +359,7 @@ static int sample(const int16_t *line, int samples, int64_t k) {
 }
 
 typedef struct {
-  int64_t rx4;
+  int64_t rx64;
   double rx_exact;
   int weight;
   int inside;
@@ -405,7 +419,7 @@ int pwb_model_run(const uint8_t image[PWB_DESC_BYTES], const pwb_memory_t *memor
         int64_t d16 = d->x_first16 + (int64_t)(m - 127 * d->q) * d->pitch16 / d->q;
         int index = weight_index(aperture16, d16);
         generator_t *g = &generators[m];
-        g->rx4 = 4 * pwb_rx(n, d16);
+        g->rx64 = pwb_rx64(n, d16);
         g->rx_exact = sqrt(64.0 * n * n + (double)(d16 * d16)) / 16.0;
         g->inside = index < PWB_APOD_ENTRIES;
         g->weight = g->inside ? d->apod[index] : 0;
@@ -424,7 +438,7 @@ int pwb_model_run(const uint8_t image[PWB_DESC_BYTES], const pwb_memory_t *memor
           }
 
           /* Fixed path */
-          int64_t s = txr + g->rx4 - d->t0;
+          int64_t s = txr + g->rx64 - d->t0;
           int64_t k = asr(s, 6);
           int64_t f = s - 64 * k;
           if (k < klo || k + 1 > klo + PWB_HALF_SAMPLES - 1) {

@@ -135,6 +135,7 @@ int pwb_result_byte(const pwb_result_t *result, uint64_t addr);
 int64_t pwb_tx(const pwb_desc_t *desc, int angle, int row, int column);
 int64_t pwb_txr(const pwb_desc_t *desc, int angle, int row, int column);
 int64_t pwb_rx(int row, int64_t d16);
+int64_t pwb_rx64(int row, int64_t d16);
 int64_t pwb_x16(const pwb_desc_t *desc, int column);
 int64_t pwb_aperture16(const pwb_desc_t *desc, int row);
 int pwb_weight(const pwb_desc_t *desc, int row, int64_t d16);
