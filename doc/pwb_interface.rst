@@ -309,7 +309,7 @@ Completion and errors
 
 A legal job completes when the write response of its last output burst has been received. Its record (tag, code 0, saturation count, cycles) enters the completion FIFO, ``DONE_COUNT`` increments and the done cause is set. When the queue is empty after a completion, the idle cause is set too.
 
-Any read or write response other than OKAY aborts the job, on the descriptor read as well. From that cycle the master issues no new read or write burst. A request or write beat whose valid is already asserted stays unchanged until it is accepted and counts as issued before the error. Every write beat still owed for a burst whose address was issued before the error, and that was not yet presented, is sent with ``wstrb`` zero, so no byte of memory changes after the error. Every outstanding read beat and write response is accepted. When nothing is outstanding, the datapath is flushed, the record takes code 15 with the response and direction of the first error, ``ERR_ADDR`` takes the address of the burst that carried it, ``DONE_COUNT`` increments, the done and abort causes are set and the queue halts. Output written before the error stays in memory.
+Any read or write response other than OKAY aborts the job, on the descriptor read as well. From that cycle the master issues no new read or write burst. A request or write beat whose valid is already asserted stays unchanged until it is accepted and counts as issued before the error. Every write beat still owed for a burst whose address was issued before the error, and that was not yet presented, is sent with ``wstrb`` zero, so no byte of memory changes after the error. Every outstanding read beat and write response is accepted. When nothing is outstanding, the datapath is flushed, the record takes code 15 with the response and direction of the first error, a saturation count of zero and the tag (zero when the error came on the descriptor read), ``ERR_ADDR`` takes the address of the burst that carried it, ``DONE_COUNT`` increments, the done and abort causes are set and the queue halts. Output written before the error stays in memory.
 
 When a read error and a write error arrive in the same cycle, the read error is the one reported. Later errors of the same job are accepted and not reported.
 
