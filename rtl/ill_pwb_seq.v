@@ -84,6 +84,7 @@ module ill_pwb_seq (
   reg [ADDR_W-1:0] desc_addr_reg;
   reg flush_reg;
   reg [`ILL_PWB_ERR_W-1:0] error_reg;
+  reg fetch_error_reg;
 
   // Completion record
   reg done_reg;
@@ -249,6 +250,15 @@ module ill_pwb_seq (
     end
   end
 
+  // Note an error of the descriptor read, whose record carries tag zero
+  always @(posedge aclk) begin
+    if (!aresetn || job_take) begin
+      fetch_error_reg <= 1'b0;
+    end else if (error_taken && (state_reg != STATE_RUN)) begin
+      fetch_error_reg <= 1'b1;
+    end
+  end
+
   // Capture the descriptor and apply the entry rules
   ill_pwb_seq_entry u_entry (
       .aclk(aclk),
@@ -383,7 +393,7 @@ module ill_pwb_seq (
   always @(posedge aclk) begin
     if (finish) begin
       done_code_reg <= finish_code;
-      done_tag_reg <= tag;
+      done_tag_reg <= fetch_error_reg ? {`ILL_PWB_TAG_W{1'b0}} : tag;
       done_error_reg <= finish_aborted ? error_reg : {`ILL_PWB_ERR_W{1'b0}};
       done_saturated_reg <= finish_legal ? saturated : {`ILL_PWB_SATURATED_W{1'b0}};
     end
