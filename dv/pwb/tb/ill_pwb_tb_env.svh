@@ -189,6 +189,16 @@
     end
   endtask
 
+  // Wait until no job runs or waits
+  task automatic wait_idle(longint unsigned budget);
+    bit [31:0] status;
+    set_stage("waiting for the queue to empty", budget);
+    do begin
+      wait_cycles(50);
+      reg_read(`ILL_PWB_REG_STATUS, status);
+    end while (status[0] || status[7:4] != 0);
+  endtask
+
   // Take the oldest record and check it against the job
   task automatic pop_record(pwb_job job, bit expect_error = 1'b0);
     bit [31:0] tag;

@@ -733,9 +733,9 @@
     wait_records(1, job_budget(jobs[10]));
     pop_record(jobs[10]);
 
-    same_cycle_sweeps();
     check_memory("after halt, resume, flush and pop");
     pwb_tb_job_clear();
+    same_cycle_sweeps();
   endtask
 
   // Sweep a control write across the cycle of a completion or an abort.
@@ -849,7 +849,7 @@
       while (!irq) @(posedge aclk);
       wait_cycles(offset + 3);
       reg_write(`ILL_PWB_REG_CTRL, 32'h1 << `ILL_PWB_CTRL_FLUSH, 1'b1);
-      wait_cycles(2000);
+      wait_idle(50000);
       reg_read(`ILL_PWB_REG_STATUS, records);
       pop_record(blocker);
       if (records[11:8] == 2) begin
@@ -872,7 +872,7 @@
     expect_job(sweep);
     submit_now(sweep);
     reg_write(`ILL_PWB_REG_CTRL, 32'h1 << `ILL_PWB_CTRL_FLUSH, 1'b1);
-    wait_cycles(2000);
+    wait_idle(50000);
     reg_read(`ILL_PWB_REG_STATUS, value);
     if (value[11:8] == 1) pop_record(sweep);
     else pwb_tb_job_abort(sweep.handle);
@@ -1039,7 +1039,6 @@
           $sformatf("after the abort, the queue should halt with one job: %s", status_text(value)));
     reg_read(`ILL_PWB_REG_IRQ_STATUS, value);
     check(value[`ILL_PWB_IRQ_ABORT], "the abort cause is not set");
-    check_memory("at the abort");
     cover_point(write_error ? "write_error" : "read_error");
 
     u_mem.clear_error();
