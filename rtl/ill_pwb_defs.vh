@@ -304,4 +304,16 @@
 `define ILL_PWB_PE_LAST_BAND 96
 `define ILL_PWB_PE_W 97
 
+// Delay generator: step tests, offsets and the apodization reciprocal
+`define ILL_PWB_STEPS 9
+`define ILL_PWB_TEST_W 22
+`define ILL_PWB_SLOT_W 8
+`define ILL_PWB_DIST_W 14
+`define ILL_PWB_RECIP_W 8
+`define ILL_PWB_RECIP_INDEX_W 6
+`define ILL_PWB_WINDOWS 12
+`define ILL_PWB_ESTIMATE_W 5
+`define ILL_PWB_EXCESS_W 20
+`define ILL_PWB_SLOPE_SUM_W 26
+
 `endif
