@@ -28,7 +28,9 @@
 
   always @(posedge aclk) begin
     if (stage_deadline != 0 && cycle > stage_deadline && !finishing) begin
-      fail($sformatf("watchdog: stage '%s' ran past its budget, the block hangs", stage));
+      fail($sformatf({"watchdog: stage '%s' ran past its budget, the block hangs with %0d reads ",
+                      "and %0d writes outstanding, last memory traffic at cycle %0d"}, stage,
+                     u_mem.reads_outstanding, u_mem.writes_outstanding, u_mem.last_traffic_cycle));
       report_and_finish();
     end
   end
@@ -217,7 +219,15 @@
     $display("[%0d] record: tag 0x%08x code %0d resp %0d write %0d saturated %0d cycles %0d busy %0d",
              cycle, tag, code, status[5:4], status[6], saturated, cycles, busy);
     check(status[31], $sformatf("no completion record held for job 0x%08x", job.tag));
-    check(tag == job.tag, $sformatf("record tag 0x%08x, expected 0x%08x", tag, job.tag));
+
+    // An error on the descriptor read leaves the tag unknown, and the record shows zero
+    if (expect_error && !u_mem.error_write && u_mem.error_addr >= job.desc_addr &&
+        u_mem.error_addr < job.desc_addr + `ILL_PWB_DESC_BYTES) begin
+      check(tag == 0, $sformatf("record tag 0x%08x after a descriptor read error, expected 0", tag));
+      cover_point("descriptor_read_error");
+    end else begin
+      check(tag == job.tag, $sformatf("record tag 0x%08x, expected 0x%08x", tag, job.tag));
+    end
     check(status[30:7] == '0, $sformatf("COMP_STATUS 0x%08x has unused bits set", status));
     if (expect_error) begin
       check(code == `ILL_PWB_CODE_ABORTED,
@@ -225,6 +235,8 @@
       check(status[5:4] == u_mem.error_resp && status[6] == u_mem.error_write,
             $sformatf("job 0x%08x: error response %0d write %0d, expected %0d write %0d", job.tag,
                       status[5:4], status[6], u_mem.error_resp, u_mem.error_write));
+      check(saturated == 0, $sformatf("aborted job 0x%08x: saturation count %0d, expected 0",
+                                      job.tag, saturated));
       job.aborted = 1'b1;
       pwb_tb_job_abort(job.handle);
     end else begin
@@ -251,6 +263,16 @@
     end
     reg_write(`ILL_PWB_REG_CTRL, 32'h1 << `ILL_PWB_CTRL_POP);
     done_count++;
+
+    // Jobs queued behind may complete meanwhile, so the count may run ahead of the records taken
+    reg_read(`ILL_PWB_REG_DONE_COUNT, count);
+    check(count >= done_count, $sformatf("DONE_COUNT %0d, at least %0d records were taken", count,
+                                         done_count));
+  endtask
+
+  // Once the queue is empty, DONE_COUNT equals the records taken
+  task automatic check_done_count();
+    bit [31:0] count;
     reg_read(`ILL_PWB_REG_DONE_COUNT, count);
     check(count == done_count, $sformatf("DONE_COUNT %0d, expected %0d", count, done_count));
   endtask
@@ -294,6 +316,7 @@
       end
     end
     if (jobs.size() > 0) check_bands(jobs[jobs.size()-1]);
+    check_done_count();
     check_memory($sformatf("after %0d jobs", jobs.size()));
     pwb_tb_job_clear();
     set_stage("jobs checked", 0);

@@ -98,6 +98,8 @@ module ill_pwb_tb_mem
   int write_error_burst = -1;
   logic [1:0] write_error_resp = RESP_SLVERR;
   bit error_same_cycle = 1'b0;
+  int error_wait_limit = 20000;
+  int error_wait_cycles = 0;
   int read_bursts_since_arm = 0;
   int write_bursts_since_arm = 0;
 
@@ -319,6 +321,19 @@ module ill_pwb_tb_mem
     return error_same_cycle && !error_seen && responses.size() > 0 &&
         responses[0].resp != RESP_OKAY && responses[0].ready_cycle <= cycle;
   endfunction
+
+  // Give up pairing the errors when the other one never comes, so the master is not held forever
+  always @(posedge aclk) begin
+    if (error_same_cycle && (read_error_pending || write_error_pending)) begin
+      error_wait_cycles++;
+      if (error_wait_cycles > error_wait_limit) begin
+        $display("[%0d] memory: the paired error never came, the waiting one goes out alone", cycle);
+        error_same_cycle = 1'b0;
+      end
+    end else begin
+      error_wait_cycles = 0;
+    end
+  end
 
   // Keep the first error; a read error beats a write error of the same cycle
   function automatic void note_error(longint unsigned addr, logic [1:0] resp, bit write);

@@ -1064,8 +1064,9 @@
     bit [31:0] low;
     job = small_job();
     job.columns = 2;
-    job.rows = 400;
+    job.rows = 1200;
     job.first_row = 100;
+    job.samples = 2048;
     job.fnum16 = 8;
     job.amin = 40;
     job.spread_angles(2, 20.0);
@@ -1079,9 +1080,10 @@
     u_mem.arm_write_error(0, RESP_SLVERR);
     submit(job);
 
-    // Arm the read error on the first read burst after the first write burst
-    set_stage("waiting for the first write burst", job_budget(job));
-    while (u_mem.write_bursts == 0 && !u_mem.error_seen) @(posedge aclk);
+    // Arm the read error once output data flows, so that the next read belongs to a later band.
+    // A read of the band being written would hold back the write data behind the held error.
+    set_stage("waiting for the first write beat", job_budget(job));
+    while (u_mem.write_beats == 0 && !u_mem.error_seen) @(posedge aclk);
     u_mem.arm_read_error(0, RESP_DECERR);
     wait_records(1, job_budget(job));
     if (!u_mem.error_both_same_cycle) begin
