@@ -66,6 +66,7 @@
 `define ILL_PWB_OFFSET_W 15
 `define ILL_PWB_RADICAND_W 34
 `define ILL_PWB_RX_W 17
+`define ILL_PWB_RX64_W 19
 `define ILL_PWB_RESIDUAL_W 19
 `define ILL_PWB_RX_MAX_STEP 8
 
@@ -274,20 +275,6 @@
 `define ILL_PWB_DMA_BEAT_PIXELS 8
 `define ILL_PWB_DMA_LANE_BEATS 64
 
-// Tap array: sample windows, word fetches and the output queue
-`define ILL_PWB_TAPS_WORD_W 18
-`define ILL_PWB_TAPS_SELECT_W 5
-`define ILL_PWB_TAPS_WINDOW_SAMPLES 32
-`define ILL_PWB_TAPS_ROLES 3
-`define ILL_PWB_TAPS_BANK_CHANNELS 8
-`define ILL_PWB_TAPS_TAP_W 21
-`define ILL_PWB_TAPS_TAP_SELECT 4:0
-`define ILL_PWB_TAPS_TAP_FRAC 10:5
-`define ILL_PWB_TAPS_TAP_WEIGHT 18:11
-`define ILL_PWB_TAPS_TAP_OUTSIDE 19
-`define ILL_PWB_TAPS_TAP_OUTSIDE_NEXT 20
-`define ILL_PWB_TAPS_QUEUE_DEPTH 16
-
 // Sequencer: angle fields and band plan entries, planner to issue
 `define ILL_PWB_ANGLE_FIELDS_W 96
 `define ILL_PWB_ANGLE_BUS_W 1536
@@ -303,6 +290,20 @@
 `define ILL_PWB_PE_LAST_ANGLE 95
 `define ILL_PWB_PE_LAST_BAND 96
 `define ILL_PWB_PE_W 97
+
+// Tap array: sample windows, word fetches and the output queue
+`define ILL_PWB_TAPS_WORD_W 18
+`define ILL_PWB_TAPS_SELECT_W 5
+`define ILL_PWB_TAPS_WINDOW_SAMPLES 32
+`define ILL_PWB_TAPS_ROLES 3
+`define ILL_PWB_TAPS_BANK_CHANNELS 8
+`define ILL_PWB_TAPS_TAP_W 21
+`define ILL_PWB_TAPS_TAP_SELECT 4:0
+`define ILL_PWB_TAPS_TAP_FRAC 10:5
+`define ILL_PWB_TAPS_TAP_WEIGHT 18:11
+`define ILL_PWB_TAPS_TAP_OUTSIDE 19
+`define ILL_PWB_TAPS_TAP_OUTSIDE_NEXT 20
+`define ILL_PWB_TAPS_QUEUE_DEPTH 16
 
 // Delay generator: step tests, offsets and the apodization reciprocal
 `define ILL_PWB_STEPS 9

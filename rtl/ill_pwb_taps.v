@@ -12,7 +12,7 @@ module ill_pwb_taps (
     output wire s_row_ready,
     input wire [`ILL_PWB_POS_W-1:0] s_row_base0,
     input wire [`ILL_PWB_POS_W-1:0] s_row_base1,
-    input wire [`ILL_PWB_GENERATORS*`ILL_PWB_RX_W-1:0] s_row_rx,
+    input wire [`ILL_PWB_GENERATORS*`ILL_PWB_RX64_W-1:0] s_row_rx,
     input wire [`ILL_PWB_GENERATORS*`ILL_PWB_WEIGHT_W-1:0] s_row_weight,
     input wire s_row_first,
     input wire s_row_last,
@@ -40,7 +40,7 @@ module ill_pwb_taps (
   localparam BANKS = `ILL_PWB_BANKS;
   localparam BANK_CHANNELS = `ILL_PWB_TAPS_BANK_CHANNELS;
   localparam POS_W = `ILL_PWB_POS_W;
-  localparam RX_W = `ILL_PWB_RX_W;
+  localparam RX_W = `ILL_PWB_RX64_W;
   localparam WEIGHT_W = `ILL_PWB_WEIGHT_W;
   localparam WORD_W = `ILL_PWB_TAPS_WORD_W;
   localparam DATA_W = `ILL_PWB_WORD_W;

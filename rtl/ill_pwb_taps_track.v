@@ -10,8 +10,8 @@ module ill_pwb_taps_track (
     input wire row_lane1,
     input wire [`ILL_PWB_POS_W-1:0] base0,
     input wire [`ILL_PWB_POS_W-1:0] base1,
-    input wire [`ILL_PWB_RX_W-1:0] rx0,
-    input wire [`ILL_PWB_RX_W-1:0] rx1,
+    input wire [`ILL_PWB_RX64_W-1:0] rx0,
+    input wire [`ILL_PWB_RX64_W-1:0] rx1,
     input wire [`ILL_PWB_WEIGHT_W-1:0] weight0,
     input wire [`ILL_PWB_WEIGHT_W-1:0] weight1,
     input wire position_lane1,
@@ -51,8 +51,8 @@ module ill_pwb_taps_track (
   reg [TAP_W-1:0] tap1_reg;
 
   // Form both positions
-  wire [POS_W-1:0] position0 = base0 + {{(POS_W - `ILL_PWB_RX_W - 2) {1'b0}}, rx0, 2'b00};
-  wire [POS_W-1:0] position1 = base1 + {{(POS_W - `ILL_PWB_RX_W - 2) {1'b0}}, rx1, 2'b00};
+  wire [POS_W-1:0] position0 = base0 + {{(POS_W - `ILL_PWB_RX64_W) {1'b0}}, rx0};
+  wire [POS_W-1:0] position1 = base1 + {{(POS_W - `ILL_PWB_RX64_W) {1'b0}}, rx1};
 
   always @(posedge aclk) begin
     if (position_load) begin

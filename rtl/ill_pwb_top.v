@@ -122,7 +122,7 @@ module ill_pwb_top (
   wire row_ready;
   wire [`ILL_PWB_POS_W-1:0] row_base0;
   wire [`ILL_PWB_POS_W-1:0] row_base1;
-  wire [GENERATORS*`ILL_PWB_RX_W-1:0] row_rx;
+  wire [GENERATORS*`ILL_PWB_RX64_W-1:0] row_rx;
   wire [GENERATORS*`ILL_PWB_WEIGHT_W-1:0] row_weight;
   wire row_first;
   wire row_last;

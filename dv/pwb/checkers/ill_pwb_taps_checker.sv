@@ -10,7 +10,7 @@ module ill_pwb_taps_checker (
     input logic s_row_ready,
     input logic [`ILL_PWB_POS_W-1:0] s_row_base0,
     input logic [`ILL_PWB_POS_W-1:0] s_row_base1,
-    input logic [`ILL_PWB_GENERATORS*`ILL_PWB_RX_W-1:0] s_row_rx,
+    input logic [`ILL_PWB_GENERATORS*`ILL_PWB_RX64_W-1:0] s_row_rx,
     input logic [`ILL_PWB_GENERATORS*`ILL_PWB_WEIGHT_W-1:0] s_row_weight,
     input logic s_row_first,
     input logic s_row_last,
@@ -39,7 +39,7 @@ module ill_pwb_taps_checker (
 
   localparam int ROWS_HELD = 64;
   localparam int ROW_BUS_W = 2 * `ILL_PWB_POS_W +
-      `ILL_PWB_GENERATORS * (`ILL_PWB_RX_W + `ILL_PWB_WEIGHT_W) + 5;
+      `ILL_PWB_GENERATORS * (`ILL_PWB_RX64_W + `ILL_PWB_WEIGHT_W) + 5;
 
   logic row_take;
   logic sum_take;

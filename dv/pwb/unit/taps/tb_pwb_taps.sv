@@ -8,7 +8,7 @@ module tb_pwb_taps;
   localparam int GENERATORS = `ILL_PWB_GENERATORS;
   localparam int BANKS = `ILL_PWB_BANKS;
   localparam int POS_W = `ILL_PWB_POS_W;
-  localparam int RX_W = `ILL_PWB_RX_W;
+  localparam int RX_W = `ILL_PWB_RX64_W;
   localparam int WEIGHT_W = `ILL_PWB_WEIGHT_W;
   localparam int SUM_W = `ILL_PWB_LANE_SUM_W;
   localparam int WORD_W = `ILL_PWB_WORD_W;
@@ -268,7 +268,7 @@ module tb_pwb_taps;
   function automatic longint receive(longint row, longint offset);
     longint radicand;
     longint root;
-    radicand = 64 * row * row + offset * offset;
+    radicand = 16 * (64 * row * row + offset * offset);
     root = longint'($sqrt(real'(radicand)));
     while (root * root > radicand) root--;
     while ((root + 1) * (root + 1) <= radicand) root++;
@@ -304,7 +304,7 @@ module tb_pwb_taps;
     if (rounded_tx(band, last_row, band.columns - 1) > top) begin
       top = rounded_tx(band, last_row, band.columns - 1);
     end
-    return ((top + 4 * receive(last_row, reach) - band.t0) >>> 6) + 1;
+    return ((top + receive(last_row, reach) - band.t0) >>> 6) + 1;
   endfunction
 
   // Draw a band: geometry, first sample, rows that fit the half, samples
@@ -335,7 +335,7 @@ module tb_pwb_taps;
     band.samples = job_samples;
 
     // Put the centre channel near a chosen sample
-    middle = rounded_tx(band, band.first_row, 0) + 4 * receive(band.first_row, 0);
+    middle = rounded_tx(band, band.first_row, 0) + receive(band.first_row, 0);
     if (!edges) begin
       target_k = $urandom_range(0, band.samples - 1);
     end else if ($urandom_range(0, 1) == 0) begin
@@ -504,10 +504,10 @@ module tb_pwb_taps;
           bus.rx[slot*RX_W+:RX_W] = rx[RX_W-1:0];
           bus.weight[slot*WEIGHT_W+:WEIGHT_W] = slot_weight[WEIGHT_W-1:0];
           if (slot >= 1) begin
-            bus.entry.sum0 += tap(band, slot - 1, base0 + 4 * rx, slot_weight);
+            bus.entry.sum0 += tap(band, slot - 1, base0 + rx, slot_weight);
           end
           if (slot <= CHANNELS - 1 && lane1) begin
-            bus.entry.sum1 += tap(band, slot, base1 + 4 * rx, slot_weight);
+            bus.entry.sum1 += tap(band, slot, base1 + rx, slot_weight);
           end
         end
         bus.base0 = base0[POS_W-1:0];
