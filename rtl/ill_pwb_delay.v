@@ -291,7 +291,8 @@ module ill_pwb_delay (
       .m_tag(root_slot)
   );
 
-  // Write roots only for the pass being loaded
+  // Write roots only for the pass being loaded, with e - r for the first tests
+  wire [RESIDUAL_W-1:0] root_base = root_residual - {{(RESIDUAL_W - RX_W) {1'b0}}, root_value};
   wire load_valid = root_valid && ((load_state_reg == LOAD_ISSUE) || (load_state_reg == LOAD_DRAIN));
 
   // Issuer: the next row to enter the pipeline
@@ -568,7 +569,7 @@ module ill_pwb_delay (
           .load_valid(load_valid),
           .load_slot(root_slot),
           .load_root(root_value),
-          .load_residual(root_residual),
+          .load_base(root_base),
           .advance(advance),
           .estimate_parity(f3_parity_reg),
           .estimate_aperture(f3_aperture_reg),

@@ -14,7 +14,7 @@ module ill_pwb_delay_gen #(
     input wire load_valid,
     input wire [`ILL_PWB_SLOT_W-1:0] load_slot,
     input wire [`ILL_PWB_RX_W-1:0] load_root,
-    input wire [`ILL_PWB_RESIDUAL_W-1:0] load_residual,
+    input wire [`ILL_PWB_RESIDUAL_W-1:0] load_base,
     input wire advance,
     input wire estimate_parity,
     input wire [`ILL_PWB_APERTURE_W-1:0] estimate_aperture,
@@ -33,6 +33,7 @@ module ill_pwb_delay_gen #(
   localparam TEST_W = `ILL_PWB_TEST_W;
   localparam STEPS = `ILL_PWB_STEPS;
   localparam STEP_W = 4;
+  localparam CORRECTION_W = STEP_W + 4;
   localparam SLOT_W = `ILL_PWB_SLOT_W;
   localparam DIST_W = `ILL_PWB_DIST_W;
   localparam RECIP_W = `ILL_PWB_RECIP_W;
@@ -78,14 +79,14 @@ module ill_pwb_delay_gen #(
     end
   end
 
-  // State at the first row of the next pass
+  // State at the first row of the next pass: r, and e - r
   reg [RX_W-1:0] root_shadow_reg;
-  reg [RESIDUAL_W-1:0] residual_shadow_reg;
+  reg [RESIDUAL_W-1:0] base_shadow_reg;
 
   always @(posedge aclk) begin
     if (load_valid && (load_slot == SLOT_INDEX)) begin
       root_shadow_reg <= load_root;
-      residual_shadow_reg <= load_residual;
+      base_shadow_reg <= load_base;
     end
   end
 
@@ -215,9 +216,7 @@ module ill_pwb_delay_gen #(
       end
     end
     if (step_init) begin
-      base_pick = {
-        {(TEST_W - RESIDUAL_W) {residual_shadow_reg[RESIDUAL_W-1]}}, residual_shadow_reg
-      };
+      base_pick = {{(TEST_W - RESIDUAL_W) {base_shadow_reg[RESIDUAL_W-1]}}, base_shadow_reg};
     end
   end
 
@@ -229,7 +228,7 @@ module ill_pwb_delay_gen #(
 
   // Next tests
   // After step s: test t = test s + 64 (2 n + 3) - t (t + 1) - 2 t r - 2 t s.
-  // At a pass start: test t = e + 64 (2 n + 1) - t (t + 1) - 1 - (2 t + 1) r.
+  // At a pass start: test t = (e - r) + 64 (2 n + 1) - t (t + 1) - 1 - 2 t r.
   // step_base carries 64 (2 n + 1) - t (t + 1), less one at a pass start,
   // for the row entering. 2 t r is one or two shifted roots, and each
   // inverted operand's +1 goes into a free carry bit.
@@ -242,12 +241,12 @@ module ill_pwb_delay_gen #(
       localparam SECOND_SHIFT = (test == 6) ? 2 : 1;
       localparam SECOND_NEGATIVE = (test != 7);
       localparam INVERTED = 1 + FIRST_USED + (SECOND_USED && SECOND_NEGATIVE);
-      localparam [STEP_W+3:0] TWICE_TEST = 2 * test;
+      localparam [CORRECTION_W-1:0] TWICE_TEST = 2 * test;
 
       reg [TEST_W-1:0] test_reg;
       reg [TEST_W-1:0] first_term;
       reg [TEST_W-1:0] second_term;
-      reg [TEST_W-1:0] correction;
+      reg [CORRECTION_W-1:0] correction;
 
       // Form the operands
       always @(*) begin
@@ -261,10 +260,9 @@ module ill_pwb_delay_gen #(
         end else if (SECOND_USED) begin
           second_term = root_wide << SECOND_SHIFT;
         end
-        if (step_init) begin
-          correction = root_wide;
-        end else begin
-          correction = {{(TEST_W - STEP_W - 4) {1'b0}}, {4'd0, step} * TWICE_TEST};
+        correction = {CORRECTION_W{1'b0}};
+        if (!step_init) begin
+          correction = {{(CORRECTION_W - STEP_W) {1'b0}}, step} * TWICE_TEST;
         end
       end
 
@@ -273,7 +271,12 @@ module ill_pwb_delay_gen #(
           step_base[test*TEST_W+:TEST_W], first_term, second_term, 1'b1
       );
       wire [2*TEST_W-1:0] row_b = compress(
-          row_a[TEST_W-1:0], row_a[2*TEST_W-1:TEST_W], ~correction, (INVERTED >= 2)
+          row_a[TEST_W-1:0],
+          row_a[2*TEST_W-1:TEST_W],
+          {
+            {(TEST_W - CORRECTION_W) {1'b1}}, ~correction
+          },
+          (INVERTED >= 2)
       );
       wire [2*TEST_W-1:0] row_c = compress(
           row_b[TEST_W-1:0], row_b[2*TEST_W-1:TEST_W], base_pick, (INVERTED >= 3)
