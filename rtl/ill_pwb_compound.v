@@ -257,6 +257,7 @@ module ill_pwb_compound (
   wire [LANES*WORD_W-1:0] acc_rdata;
 
   integer index;
+  integer word_slot;
   genvar lane;
   genvar slice;
   generate
@@ -421,8 +422,24 @@ module ill_pwb_compound (
       c_write_reg <= !entry_last;
       c_output_reg <= entry_last;
       c_lane1_reg <= entry_lane1;
+    end
+  end
+
+  // A pass whose rows are not a multiple of four ends on a part word, and
+  // the bank takes whole words. The word's first row clears the other slots,
+  // so that the slots past the pass's last row are written as zeros.
+  wire word_start = (slot_reg == {SLOT_W{1'b0}});
+
+  always @(posedge aclk) begin
+    if (r1_move) begin
       for (index = 0; index < LANES; index = index + 1) begin
-        c_word_reg[index][slot_reg*ACC_W+:ACC_W] <= total[index];
+        for (word_slot = 0; word_slot < WORD_ROWS; word_slot = word_slot + 1) begin
+          if (word_slot[SLOT_W-1:0] == slot_reg) begin
+            c_word_reg[index][word_slot*ACC_W+:ACC_W] <= total[index];
+          end else if (word_start) begin
+            c_word_reg[index][word_slot*ACC_W+:ACC_W] <= {ACC_W{1'b0}};
+          end
+        end
       end
     end
   end
