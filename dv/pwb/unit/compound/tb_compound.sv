@@ -7,6 +7,7 @@ module tb_compound;
   localparam int LANES = `ILL_PWB_LANES;
   localparam int SUM_W = `ILL_PWB_LANE_SUM_W;
   localparam int OUT_W = `ILL_PWB_OUT_W;
+  localparam int WORD_W = `ILL_PWB_ACC_WORD_W;
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int REPORT_LIMIT = 20;
   localparam int SETTLE_CYCLES = 8;
@@ -220,6 +221,22 @@ module tb_compound;
     end
   end
 
+  // Check that every bank write is defined in every slot, the slots past a
+  // pass's last row included
+  logic [LANES-1:0] bank_written;
+
+  assign bank_written = u_dut.acc_ce & {LANES{aresetn && u_dut.acc_we}};
+
+  always @(posedge aclk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (bank_written[lane] && $isunknown(u_dut.acc_wdata[lane*WORD_W+:WORD_W])) begin
+        fail($sformatf(
+             "cycle %0d: lane %0d word %0d written with unknown bits", cycle, lane, u_dut.acc_addr
+             ));
+      end
+    end
+  end
+
   // Pixel sink
   always @(posedge aclk) begin
     cycle++;
@@ -370,6 +387,18 @@ module tb_compound;
     repeat (4) @(posedge aclk);
     aresetn <= 1'b1;
     repeat (2) @(posedge aclk);
+
+    // Bands of part words straight after reset, before any earlier job has
+    // filled every slot: one column without lane 1, then 4 and 128 passes of
+    // one word, the last pass without lane 1
+    run_job("lane0-first", 2, 1, '{30}, 1'b1, 6, 100, 100, 100);
+    run_job("part-word", 4, 4, '{3}, 1'b1, 0, 100, 100, 100);
+    run_job("wide-part-word", 2, 128, '{3}, 1'b1, 2, 80, 90, 70);
+
+    // One pass of one word per band, with the output stalled
+    run_job("one-pass-stalled", 3, 1, '{1, 2, 3, 1, 3, 2}, 1'b1, 1, 100, 100, 5);
+    run_job("one-pass-stalled-16", 16, 1, '{3, 1, 2}, 1'b0, 3, 100, 100, 3, 20);
+    run_job("two-passes-stalled", 5, 2, '{2, 3, 1}, 1'b0, 2, 100, 100, 10);
 
     // Full rate, for the throughput figures
     run_job("rate", 3, 2, '{512}, 1'b0, 8, 100, 100, 100);
