@@ -25,7 +25,7 @@ module ill_pwb_delay (
     input wire m_row_ready,
     output wire [`ILL_PWB_POS_W-1:0] m_row_base0,
     output wire [`ILL_PWB_POS_W-1:0] m_row_base1,
-    output wire [`ILL_PWB_GENERATORS*`ILL_PWB_RX_W-1:0] m_row_rx,
+    output wire [`ILL_PWB_GENERATORS*`ILL_PWB_RX64_W-1:0] m_row_rx,
     output wire [`ILL_PWB_GENERATORS*`ILL_PWB_WEIGHT_W-1:0] m_row_weight,
     output wire m_row_first,
     output wire m_row_last,
@@ -36,6 +36,7 @@ module ill_pwb_delay (
 
   localparam GENERATORS = `ILL_PWB_GENERATORS;
   localparam RX_W = `ILL_PWB_RX_W;
+  localparam RX64_W = `ILL_PWB_RX64_W;
   localparam RESIDUAL_W = `ILL_PWB_RESIDUAL_W;
   localparam RADICAND_W = `ILL_PWB_RADICAND_W;
   localparam WEIGHT_W = `ILL_PWB_WEIGHT_W;
@@ -139,9 +140,9 @@ module ill_pwb_delay (
   wire [SLOT_W-1:0] root_slot;
 
   wire take_pending;
-  reg f5_valid_reg;
-  reg f5_first_reg;
-  wire pass_started = advance && f5_valid_reg && f5_first_reg;
+  reg f3_valid_reg;
+  reg f3_first_reg;
+  wire pass_started = advance && f3_valid_reg && f3_first_reg;
   wire load_done = (load_state_reg == LOAD_DRAIN) && root_valid && (root_slot == LAST_SLOT);
 
   // Sequence the load
@@ -359,13 +360,11 @@ module ill_pwb_delay (
 
   reg f1_valid_reg;
   reg f2_valid_reg;
-  reg f3_valid_reg;
   reg f4_valid_reg;
   reg [FLAGS_W-1:0] f1_flags_reg;
   reg [FLAGS_W-1:0] f2_flags_reg;
   reg [FLAGS_W-1:0] f3_flags_reg;
   reg [FLAGS_W-1:0] f4_flags_reg;
-  reg [FLAGS_W-1:0] f5_flags_reg;
   reg [FLAGS_W-1:0] out_flags_reg;
   wire [FLAGS_W-1:0] issue_flags = {
     issue_lane1_reg, issue_half_last_reg, issue_half_reg, issue_last, issue_first_reg
@@ -378,69 +377,52 @@ module ill_pwb_delay (
       f2_valid_reg  <= 1'b0;
       f3_valid_reg  <= 1'b0;
       f4_valid_reg  <= 1'b0;
-      f5_valid_reg  <= 1'b0;
       out_valid_reg <= 1'b0;
     end else if (advance) begin
       f1_valid_reg  <= issue_valid_reg;
       f2_valid_reg  <= f1_valid_reg;
       f3_valid_reg  <= f2_valid_reg;
       f4_valid_reg  <= f3_valid_reg;
-      f5_valid_reg  <= f4_valid_reg;
-      out_valid_reg <= f5_valid_reg;
+      out_valid_reg <= f4_valid_reg;
     end
   end
 
-  // Stage 1: the issued row
+  // Stage 1: aperture and transmit terms of the issued row
+  // txr = (tx + 2^15) >>> 16 is the integer part plus fraction bit 15.
+  wire [APERTURE_W-1:0] slope_aperture = issue_slope_sum_reg[SLOPE_SUM_W-1:SLOPE_SHIFT];
+  wire [APERTURE_W-1:0] amin_wide = {{(APERTURE_W - AMIN16_W) {1'b0}}, cfg_amin16};
+  wire [POS_W-1:0] t0_wide = {{(POS_W - T0_W) {1'b0}}, cfg_t0};
+  wire [POS_W-1:0] base0 = {
+    {(POS_W - TX_W + TX_FRAC) {issue_tx0_reg[TX_W-1]}}, issue_tx0_reg[TX_W-1:TX_FRAC]
+  } + {{(POS_W - 1) {1'b0}}, issue_tx0_reg[TX_FRAC-1]} - t0_wide;
+  wire [POS_W-1:0] base1 = {
+    {(POS_W - TX_W + TX_FRAC) {issue_tx1_reg[TX_W-1]}}, issue_tx1_reg[TX_W-1:TX_FRAC]
+  } + {{(POS_W - 1) {1'b0}}, issue_tx1_reg[TX_FRAC-1]} - t0_wide;
+
   reg [ROW_W-1:0] f1_row_reg;
-  reg [APERTURE_W-1:0] f1_slope_aperture_reg;
-  reg [TX_W-1:0] f1_tx0_reg;
-  reg [TX_W-1:0] f1_tx1_reg;
+  reg [APERTURE_W-1:0] f1_aperture_reg;
+  reg [POS_W-1:0] f1_base0_reg;
+  reg [POS_W-1:0] f1_base1_reg;
   reg f1_parity_reg;
 
   always @(posedge aclk) begin
     if (advance) begin
       f1_flags_reg <= issue_flags;
       f1_row_reg <= issue_row_reg;
-      f1_slope_aperture_reg <= issue_slope_sum_reg[SLOPE_SUM_W-1:SLOPE_SHIFT];
-      f1_tx0_reg <= issue_tx0_reg;
-      f1_tx1_reg <= issue_tx1_reg;
+      f1_aperture_reg <= (slope_aperture > amin_wide) ? slope_aperture : amin_wide;
+      f1_base0_reg <= base0;
+      f1_base1_reg <= base1;
       f1_parity_reg <= issue_parity_reg;
     end
   end
 
-  // Stage 2: aperture and transmit terms
-  // txr = (tx + 2^15) >>> 16 is the integer part plus fraction bit 15.
-  wire [APERTURE_W-1:0] amin_wide = {{(APERTURE_W - AMIN16_W) {1'b0}}, cfg_amin16};
-  wire [POS_W-1:0] t0_wide = {{(POS_W - T0_W) {1'b0}}, cfg_t0};
-  wire [POS_W-1:0] base0 = {{(POS_W - TX_W + TX_FRAC) {f1_tx0_reg[TX_W-1]}}, f1_tx0_reg[TX_W-1:TX_FRAC]} +
-      {{(POS_W - 1) {1'b0}}, f1_tx0_reg[TX_FRAC-1]} - t0_wide;
-  wire [POS_W-1:0] base1 = {{(POS_W - TX_W + TX_FRAC) {f1_tx1_reg[TX_W-1]}}, f1_tx1_reg[TX_W-1:TX_FRAC]} +
-      {{(POS_W - 1) {1'b0}}, f1_tx1_reg[TX_FRAC-1]} - t0_wide;
-
-  reg [ROW_W-1:0] f2_row_reg;
-  reg [APERTURE_W-1:0] f2_aperture_reg;
-  reg [POS_W-1:0] f2_base0_reg;
-  reg [POS_W-1:0] f2_base1_reg;
-  reg f2_parity_reg;
-
-  always @(posedge aclk) begin
-    if (advance) begin
-      f2_flags_reg <= f1_flags_reg;
-      f2_row_reg <= f1_row_reg;
-      f2_aperture_reg <= (f1_slope_aperture_reg > amin_wide) ? f1_slope_aperture_reg : amin_wide;
-      f2_base0_reg <= base0;
-      f2_base1_reg <= base1;
-      f2_parity_reg <= f1_parity_reg;
-    end
-  end
-
-  // Stage 3: reciprocal of the aperture
+  // Stage 2: reciprocal of the aperture
   // The aperture has m = 5 to 16 bits. The window picks bits m + 2 up of
   // |d| x recip, and recip comes from the top 7 bits rounded up, so the
   // estimate is never high and at most one low.
   wire [RECIP_ENTRIES*RECIP_W-1:0] recip_table;
   wire [WINDOWS*RECIP_INDEX_W-1:0] top_by_window;
-  wire [APERTURE_W+LOW_PAD-2:0] aperture_low = {f2_aperture_reg[APERTURE_W-2:0], {LOW_PAD{1'b0}}};
+  wire [APERTURE_W+LOW_PAD-2:0] aperture_low = {f1_aperture_reg[APERTURE_W-2:0], {LOW_PAD{1'b0}}};
   reg [WINDOWS-1:0] window;
   reg [RECIP_INDEX_W-1:0] recip_index;
   integer length;
@@ -465,7 +447,7 @@ module ill_pwb_delay (
     window = {WINDOWS{1'b0}};
     recip_index = {RECIP_INDEX_W{1'b0}};
     for (length = SHORTEST_LENGTH; length < SHORTEST_LENGTH + WINDOWS; length = length + 1) begin
-      if (f2_aperture_reg[length-1] && ((f2_aperture_reg >> length) == {APERTURE_W{1'b0}})) begin
+      if (f1_aperture_reg[length-1] && ((f1_aperture_reg >> length) == {APERTURE_W{1'b0}})) begin
         window[length-SHORTEST_LENGTH] = 1'b1;
         recip_index = recip_index |
             top_by_window[(length-SHORTEST_LENGTH)*RECIP_INDEX_W+:RECIP_INDEX_W];
@@ -473,48 +455,33 @@ module ill_pwb_delay (
     end
   end
 
-  reg [ROW_W-1:0] f3_row_reg;
-  reg [APERTURE_W-1:0] f3_aperture_reg;
-  reg [RECIP_W-1:0] f3_recip_reg;
-  reg [WINDOWS-1:0] f3_window_reg;
-  reg [POS_W-1:0] f3_base0_reg;
-  reg [POS_W-1:0] f3_base1_reg;
-  reg f3_parity_reg;
+  reg [ROW_W-1:0] f2_row_reg;
+  reg [APERTURE_W-1:0] f2_aperture_reg;
+  reg [RECIP_W-1:0] f2_recip_reg;
+  reg [WINDOWS-1:0] f2_window_reg;
+  reg [POS_W-1:0] f2_base0_reg;
+  reg [POS_W-1:0] f2_base1_reg;
+  reg f2_parity_reg;
 
   always @(posedge aclk) begin
     if (advance) begin
-      f3_flags_reg <= f2_flags_reg;
-      f3_row_reg <= f2_row_reg;
-      f3_aperture_reg <= f2_aperture_reg;
-      f3_recip_reg <= recip_table[recip_index*RECIP_W+:RECIP_W];
-      f3_window_reg <= window;
-      f3_base0_reg <= f2_base0_reg;
-      f3_base1_reg <= f2_base1_reg;
-      f3_parity_reg <= f2_parity_reg;
+      f2_flags_reg <= f1_flags_reg;
+      f2_row_reg <= f1_row_reg;
+      f2_aperture_reg <= f1_aperture_reg;
+      f2_recip_reg <= recip_table[recip_index*RECIP_W+:RECIP_W];
+      f2_window_reg <= window;
+      f2_base0_reg <= f1_base0_reg;
+      f2_base1_reg <= f1_base1_reg;
+      f2_parity_reg <= f1_parity_reg;
     end
   end
 
-  // Stage 4: the generators estimate the index
-  reg [ROW_W-1:0] f4_row_reg;
-  reg [APERTURE_W-1:0] f4_aperture_reg;
-  reg [POS_W-1:0] f4_base0_reg;
-  reg [POS_W-1:0] f4_base1_reg;
-
-  always @(posedge aclk) begin
-    if (advance) begin
-      f4_flags_reg <= f3_flags_reg;
-      f4_row_reg <= f3_row_reg;
-      f4_aperture_reg <= f3_aperture_reg;
-      f4_base0_reg <= f3_base0_reg;
-      f4_base1_reg <= f3_base1_reg;
-    end
-  end
-
-  // Stage 5: step bases 64 (2 n + 1) - t (t + 1), less one at a pass start
+  // Stage 3: the generators estimate the index
+  // Step bases 64 (2 n + 1) - t (t + 1), less one at a pass start
   wire [TEST_W-1:0] row_base = {
-    {(TEST_W - ROW_W - ROW_SCALE - 1) {1'b0}}, f4_row_reg, 1'b1, {ROW_SCALE{1'b0}}
+    {(TEST_W - ROW_W - ROW_SCALE - 1) {1'b0}}, f2_row_reg, 1'b1, {ROW_SCALE{1'b0}}
   };
-  wire [TEST_W-1:0] first_wide = {{(TEST_W - 1) {1'b0}}, f4_flags_reg[FLAG_FIRST]};
+  wire [TEST_W-1:0] first_wide = {{(TEST_W - 1) {1'b0}}, f2_flags_reg[FLAG_FIRST]};
   wire [STEPS*TEST_W-1:0] step_base;
 
   genvar step;
@@ -525,34 +492,48 @@ module ill_pwb_delay (
     end
   endgenerate
 
-  reg [STEPS*TEST_W-1:0] f5_step_base_reg;
-  reg [POS_W-1:0] f5_base0_reg;
-  reg [POS_W-1:0] f5_base1_reg;
+  reg [APERTURE_W-1:0] f3_aperture_reg;
+  reg [STEPS*TEST_W-1:0] f3_step_base_reg;
+  reg [POS_W-1:0] f3_base0_reg;
+  reg [POS_W-1:0] f3_base1_reg;
 
   always @(posedge aclk) begin
     if (advance) begin
-      f5_flags_reg <= f4_flags_reg;
-      f5_first_reg <= f4_flags_reg[FLAG_FIRST];
-      f5_step_base_reg <= step_base;
-      f5_base0_reg <= f4_base0_reg;
-      f5_base1_reg <= f4_base1_reg;
+      f3_flags_reg <= f2_flags_reg;
+      f3_first_reg <= f2_flags_reg[FLAG_FIRST];
+      f3_aperture_reg <= f2_aperture_reg;
+      f3_step_base_reg <= step_base;
+      f3_base0_reg <= f2_base0_reg;
+      f3_base1_reg <= f2_base1_reg;
     end
   end
 
-  // Output row
+  // Stage 4: the generators step and test the index
+  reg [POS_W-1:0] f4_base0_reg;
+  reg [POS_W-1:0] f4_base1_reg;
+
+  always @(posedge aclk) begin
+    if (advance) begin
+      f4_flags_reg <= f3_flags_reg;
+      f4_base0_reg <= f3_base0_reg;
+      f4_base1_reg <= f3_base1_reg;
+    end
+  end
+
+  // Output row: the generators round to T/64 and look up the weights
   reg [POS_W-1:0] out_base0_reg;
   reg [POS_W-1:0] out_base1_reg;
 
   always @(posedge aclk) begin
     if (advance) begin
-      out_flags_reg <= f5_flags_reg;
-      out_base0_reg <= f5_base0_reg;
-      out_base1_reg <= f5_base1_reg;
+      out_flags_reg <= f4_flags_reg;
+      out_base0_reg <= f4_base0_reg;
+      out_base1_reg <= f4_base1_reg;
     end
   end
 
   // Receive generators, j = slot - 1
-  wire step_enable = advance && f5_valid_reg;
+  wire step_enable = advance && f3_valid_reg;
 
   genvar slot;
   generate
@@ -571,15 +552,15 @@ module ill_pwb_delay (
           .load_root(root_value),
           .load_base(root_base),
           .advance(advance),
-          .estimate_parity(f3_parity_reg),
-          .estimate_aperture(f3_aperture_reg),
-          .estimate_recip(f3_recip_reg),
-          .estimate_window(f3_window_reg),
-          .correct_aperture(f4_aperture_reg),
+          .estimate_parity(f2_parity_reg),
+          .estimate_aperture(f2_aperture_reg),
+          .estimate_recip(f2_recip_reg),
+          .estimate_window(f2_window_reg),
+          .correct_aperture(f3_aperture_reg),
           .step_enable(step_enable),
-          .step_init(f5_first_reg),
-          .step_base(f5_step_base_reg),
-          .rx(m_row_rx[slot*RX_W+:RX_W]),
+          .step_init(f3_first_reg),
+          .step_base(f3_step_base_reg),
+          .rx(m_row_rx[slot*RX64_W+:RX64_W]),
           .weight(m_row_weight[slot*WEIGHT_W+:WEIGHT_W])
       );
     end

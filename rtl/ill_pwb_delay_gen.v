@@ -24,11 +24,12 @@ module ill_pwb_delay_gen #(
     input wire step_enable,
     input wire step_init,
     input wire [`ILL_PWB_STEPS*`ILL_PWB_TEST_W-1:0] step_base,
-    output wire [`ILL_PWB_RX_W-1:0] rx,
+    output wire [`ILL_PWB_RX64_W-1:0] rx,
     output wire [`ILL_PWB_WEIGHT_W-1:0] weight
 );
 
   localparam RX_W = `ILL_PWB_RX_W;
+  localparam RX64_W = `ILL_PWB_RX64_W;
   localparam RESIDUAL_W = `ILL_PWB_RESIDUAL_W;
   localparam TEST_W = `ILL_PWB_TEST_W;
   localparam STEPS = `ILL_PWB_STEPS;
@@ -304,7 +305,55 @@ module ill_pwb_delay_gen #(
     end
   end
 
-  assign rx = root_reg;
+  // Track the residual: e after step s is test s + r + s + 1, and e - r + r at a pass start
+  reg [RESIDUAL_W-1:0] residual_reg;
+  wire [RESIDUAL_W-1:0] residual_step = step_init ? {RESIDUAL_W{1'b0}} :
+      {{(RESIDUAL_W - STEP_W) {1'b0}}, step} + {{(RESIDUAL_W - 1) {1'b0}}, 1'b1};
+
+  always @(posedge aclk) begin
+    if (step_enable) begin
+      residual_reg <= base_pick[RESIDUAL_W-1:0] + {{(RESIDUAL_W - RX_W) {1'b0}}, root_operand} +
+          residual_step;
+    end
+  end
+
+  // Round to T/64: 4 r - 2 plus one for each of 4 e > -3 r, -r, r, 3 r
+  // 64 e >= 16 (2 j + 1) r + (2 j + 1)^2 holds exactly when 4 e - (2 j + 1) r >= 1,
+  // since the left side is a multiple of 16 and the square is 1 or 9.
+  wire [TEST_W-1:0] residual_four = {
+    {(TEST_W - RESIDUAL_W - 2) {residual_reg[RESIDUAL_W-1]}}, residual_reg, 2'b00
+  };
+  wire [TEST_W-1:0] root_one = {{(TEST_W - RX_W) {1'b0}}, root_reg};
+  wire [TEST_W-1:0] root_two = {{(TEST_W - RX_W - 1) {1'b0}}, root_reg, 1'b0};
+  wire [2*TEST_W-1:0] round_row_a = compress(residual_four, root_two, root_one, 1'b0);
+  wire [2*TEST_W-1:0] round_row_b = compress(
+      round_row_a[TEST_W-1:0], round_row_a[2*TEST_W-1:TEST_W], {TEST_W{1'b1}}, 1'b0
+  );
+  wire [2*TEST_W-1:0] round_row_c = compress(residual_four, root_one, {TEST_W{1'b1}}, 1'b0);
+  wire [2*TEST_W-1:0] round_row_d = compress(residual_four, ~root_two, ~root_one, 1'b1);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TEST_W-1:0] above_minus_three = round_row_b[TEST_W-1:0] + round_row_b[2*TEST_W-1:TEST_W];
+  wire [TEST_W-1:0] above_minus_one = round_row_c[TEST_W-1:0] + round_row_c[2*TEST_W-1:TEST_W];
+  wire [TEST_W-1:0] above_one = residual_four + ~root_one;
+  wire [TEST_W-1:0] above_three = round_row_d[TEST_W-1:0] + round_row_d[2*TEST_W-1:TEST_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] half_steps = {2'b00, !above_minus_three[TEST_W-1]} +
+      {2'b00, !above_minus_one[TEST_W-1]} + {2'b00, !above_one[TEST_W-1]} +
+      {2'b00, !above_three[TEST_W-1]};
+  wire [RX64_W-1:0] root_four = {root_reg, 2'b00};
+  reg [RX64_W-1:0] rx_reg;
+
+  always @(posedge aclk) begin
+    if (advance) begin
+      if (root_reg == {RX_W{1'b0}}) begin
+        rx_reg <= {RX64_W{1'b0}};
+      end else begin
+        rx_reg <= root_four - {{(RX64_W - 2) {1'b0}}, 2'b10} + {{(RX64_W - 3) {1'b0}}, half_steps};
+      end
+    end
+  end
+
+  assign rx = rx_reg;
   assign weight = weight_reg;
 
 endmodule
