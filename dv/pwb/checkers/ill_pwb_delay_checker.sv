@@ -15,7 +15,7 @@ module ill_pwb_delay_checker (
     input logic m_row_ready,
     input logic [`ILL_PWB_POS_W-1:0] m_row_base0,
     input logic [`ILL_PWB_POS_W-1:0] m_row_base1,
-    input logic [`ILL_PWB_GENERATORS*`ILL_PWB_RX_W-1:0] m_row_rx,
+    input logic [`ILL_PWB_GENERATORS*`ILL_PWB_RX64_W-1:0] m_row_rx,
     input logic [`ILL_PWB_GENERATORS*`ILL_PWB_WEIGHT_W-1:0] m_row_weight,
     input logic m_row_first,
     input logic m_row_last,
@@ -25,7 +25,7 @@ module ill_pwb_delay_checker (
 );
 
   localparam int GENERATORS = `ILL_PWB_GENERATORS;
-  localparam int RX_W = `ILL_PWB_RX_W;
+  localparam int RX_W = `ILL_PWB_RX64_W;
   localparam int WEIGHT_W = `ILL_PWB_WEIGHT_W;
   localparam int POS_W = `ILL_PWB_POS_W;
   localparam int TX_FRAC = `ILL_PWB_TX_FRAC;
@@ -45,7 +45,8 @@ module ill_pwb_delay_checker (
   };
   assign row_values = {m_row_rx, m_row_weight};
 
-  // Exact rounded root by its definition: r^2 - r < N <= r^2 + r
+  // Exact rounded root by its definition: r^2 - r < N <= r^2 + r. rx64 is the
+  // rounded root of 16 N.
   function automatic bit root_exact(longint radicand, longint root);
     if (radicand == 0) begin
       return root == 0;
@@ -124,7 +125,7 @@ module ill_pwb_delay_checker (
     for (int slot = 0; slot < GENERATORS; slot++) begin
       offset   = position - (longint'(slot) - 1) * pitch;
       distance = (offset < 0) ? -offset : offset;
-      radicand = 64 * row_now * row_now + offset * offset;
+      radicand = 16 * (64 * row_now * row_now + offset * offset);
       if (!root_exact(
               radicand, longint'(m_row_rx[slot*RX_W+:RX_W])
           ) || (int'(m_row_weight[slot*WEIGHT_W+:WEIGHT_W]) != weight_of(
@@ -182,7 +183,7 @@ module ill_pwb_delay_checker (
         m_row_lane1
     );
 
-  // Every receive value equals rx(n, d16), and every weight follows its index
+  // Every receive value equals rx64(n, d16), and every weight follows its index
   receive_and_weight :
   assert property (m_row_valid && (pass_q.size() != 0) |-> slot_errors == 0)
   else

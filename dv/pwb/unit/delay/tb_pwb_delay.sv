@@ -5,7 +5,7 @@
 module tb_pwb_delay;
 
   localparam int GENERATORS = `ILL_PWB_GENERATORS;
-  localparam int RX_W = `ILL_PWB_RX_W;
+  localparam int RX_W = `ILL_PWB_RX64_W;
   localparam int WEIGHT_W = `ILL_PWB_WEIGHT_W;
   localparam int POS_W = `ILL_PWB_POS_W;
   localparam int TX_W = `ILL_PWB_TX_W;
@@ -27,6 +27,10 @@ module tb_pwb_delay;
   localparam int FULL_EXTRA_PITCHES = 3;
 
   import "DPI-C" function int delay_ref_rx(
+    input int row,
+    input int offset
+  );
+  import "DPI-C" function int delay_ref_rx64(
     input int row,
     input int offset
   );
@@ -308,7 +312,7 @@ module tb_pwb_delay;
     // Receive terms and weights of every generator
     for (int slot = 0; slot < GENERATORS; slot++) begin
       offset = pass.position - (slot - 1) * pitch;
-      expected_rx = delay_ref_rx(row, offset);
+      expected_rx = delay_ref_rx64(row, offset);
       index = delay_ref_index(offset, aperture);
       expected_weight = (index == OUTSIDE) ? 0 : int'(cfg_apod[index*WEIGHT_W+:WEIGHT_W]);
       seen_index[index] = 1'b1;
