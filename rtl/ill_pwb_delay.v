@@ -97,7 +97,7 @@ module ill_pwb_delay (
   // Pass loader
   // One pass is loaded while the one before it runs: its offsets into the
   // parity buffers and its first-row roots into the shadows. The shadows are
-  // free once the pass before has started at the output.
+  // free once the first row of the pass before has reached the generators.
   reg [LOAD_STATE_W-1:0] load_state_reg;
   reg [LOAD_STATE_W-1:0] load_state_next;
   reg shadow_busy_reg;
