@@ -14,8 +14,8 @@ MODEL_SRC = $(filter-out dv/model/model_check.c,$(wildcard dv/model/*.c))
 
 all: lint test elab
 
-# Lint every shipped build
-lint: $(addprefix lint-,$(BUILDS))
+# Lint every shipped build and the beamformer
+lint: $(addprefix lint-,$(BUILDS)) lint-pwb
 
 lint-%:
 	@echo "lint: ill_ste_$* with Verilator -Wall"
@@ -23,10 +23,18 @@ lint-%:
 	@echo "lint: ill_ste_$* with slang"
 	slang -q -Irtl -f rtl/ill_ste_$*.f $(MACROS) --top ill_ste_$*
 
+.PHONY: lint-pwb elab-pwb
+
+lint-pwb:
+	@echo "lint: ill_pwb_top with Verilator -Wall"
+	verilator --lint-only -Wall -Irtl -f rtl/ill_pwb.f $(MACROS) --top-module ill_pwb_top
+	@echo "lint: ill_pwb_top with slang"
+	slang -q -Irtl -f rtl/ill_pwb.f $(MACROS) --top ill_pwb_top
+
 # Unit, top-level and target tests
 test: $(BUILD)/model_check
 	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
-	  --sim "$(SIM_CMD)" --random-start "$(call SIM_RANDOM_START,SEED,ill_ste_top)" \
+	  --sim "$(SIM_CMD)" --random-start "$(call SIM_RANDOM_START,SEED,DUT)" \
 	  --model "$(MODEL_SRC)" --model-check $(BUILD)/model_check
 
 $(BUILD)/model_check: $(wildcard dv/model/*.c dv/model/*.h)
@@ -34,11 +42,15 @@ $(BUILD)/model_check: $(wildcard dv/model/*.c dv/model/*.h)
 	cc $(CFLAGS_MODEL) -o $@ $(filter-out dv/model/ill_ste_dpi.c,$(wildcard dv/model/*.c)) -lm
 
 # Elaboration checks: no latch, loop, undriven or multiply driven net
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-pwb
 
 elab-%:
 	@echo "elab: ill_ste_$*"
 	$(ELAB_CMD) -Irtl $(addprefix --ours ,$(MACROS)) --top ill_ste_$* -f rtl/ill_ste_$*.f
+
+elab-pwb:
+	@echo "elab: ill_pwb_top"
+	$(ELAB_CMD) -Irtl $(addprefix --ours ,$(MACROS)) --top ill_pwb_top -f rtl/ill_pwb.f
 
 # Synthesis of every shipped build at the slow corner
 synth: $(addprefix synth-,$(BUILDS))
