@@ -183,6 +183,12 @@ module ill_pwb_seq_checker (
   assert property (@(posedge aclk) disable iff (!aresetn) (job_done && abort_seen_reg) |-> (done_code == `ILL_PWB_CODE_ABORTED))
   else $error("%m: aborted job completed without the abort code");
 
+  // The flush takes one cycle and the record one more, so an aborted job that
+  // waits longer once the DMA is quiet has lost its completion.
+  abort_completes :
+  assert property (@(posedge aclk) disable iff (!aresetn) (abort_seen_reg && dma_quiet) |-> ##[0:2] job_done)
+  else $error("%m: aborted job not completed two cycles after the DMA went quiet");
+
   // Halves: never filled while filled or owned, released only when owned
   fill_into_free_half :
   assert property (@(posedge aclk) disable iff (!aresetn) fill_push |-> (!half_filled[fill_half] && !owned_reg[fill_half]))
