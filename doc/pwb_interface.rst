@@ -127,7 +127,7 @@ Offsets are bytes from the slave's base. Unlisted offsets read as zero and ignor
    * - 0x038, 0x03C
      - ``ERR_ADDR_LO``, ``ERR_ADDR_HI``
      - RO
-     - Address of the burst that carried the last abort's error, bits 31:0 and 39:32
+     - Address of the burst that carried the error of the latest abort, bits 31:0 and 39:32. It is not part of a completion record, so it can belong to a later job than the oldest record.
    * - 0x040
      - ``FILL_CYCLES``
      - RO
@@ -145,7 +145,7 @@ Offsets are bytes from the slave's base. Unlisted offsets read as zero and ignor
      - RO
      - bits 12:0 rows of the first band, bits 28:16 bands of the running or last accepted job
 
-The completion registers show the oldest record of an 8-entry completion FIFO, and writing ``POP`` removes it. When the FIFO is empty, ``COMP_STATUS`` bit 31 is zero and the other completion registers read as zero. A ``POP`` of an empty FIFO is ignored. The counters at 0x040 to 0x04C are cleared when a job starts and hold their values after it completes.
+The completion registers show the oldest record of an 8-entry completion FIFO, and writing ``POP`` removes it. A record holds the tag, the status, the saturation count, the cycles and the busy cycles. When the FIFO is empty, ``COMP_STATUS`` bit 31 is zero and the other completion registers read as zero. A ``POP`` of an empty FIFO is ignored. The counters at 0x040 to 0x04C are cleared when a job starts and hold their values after it completes.
 
 Every register resets to zero except ``ID`` and ``VERSION``. The slave takes one write at a time and one read at a time, and a read and a write accepted in the same cycle are independent. A read of a register that changes in the same cycle returns the value before the change.
 
@@ -309,7 +309,7 @@ Completion and errors
 
 A legal job completes when the write response of its last output burst has been received. Its record (tag, code 0, saturation count, cycles) enters the completion FIFO, ``DONE_COUNT`` increments and the done cause is set. When the queue is empty after a completion, the idle cause is set too.
 
-Any read or write response other than OKAY aborts the job, on the descriptor read as well. From that cycle the master issues no new read or write burst. A request or write beat whose valid is already asserted stays unchanged until it is accepted and counts as issued before the error. Every write beat still owed for a burst whose address was issued before the error, and that was not yet presented, is sent with ``wstrb`` zero, so no byte of memory changes after the error. Every outstanding read beat and write response is accepted. When nothing is outstanding, the datapath is flushed, the record takes code 15 with the response and direction of the first error, a saturation count of zero and the tag (zero when the error came on the descriptor read), ``ERR_ADDR`` takes the address of the burst that carried it, ``DONE_COUNT`` increments, the done and abort causes are set and the queue halts. Output written before the error stays in memory.
+Any read or write response other than OKAY aborts the job, on the descriptor read as well. From that cycle the master issues no new read or write burst. A request or write beat whose valid is already asserted stays unchanged until it is accepted and counts as issued before the error. A write beat is presented only for a burst whose address has been presented, so every beat has its address. Every write beat still owed for a burst whose address was issued before the error, and that was not yet presented, is sent with ``wstrb`` zero, so no byte of memory changes after the error. Every outstanding read beat and write response is accepted. When nothing is outstanding, the datapath is flushed, the record takes code 15 with the response and direction of the first error, a saturation count of zero and the tag (zero when the error came on the descriptor read), ``ERR_ADDR`` takes the address of the burst that carried it, ``DONE_COUNT`` increments, the done and abort causes are set and the queue halts. Output written before the error stays in memory.
 
 When a read error and a write error arrive in the same cycle, the read error is the one reported. Later errors of the same job are accepted and not reported.
 

@@ -36,13 +36,13 @@ For a lateral offset d16 (1/16 sample lengths, signed) the receive path in T/16,
 
 It is the unique integer r with r = 0 when the radicand N = 64 n^2 + d16^2 is zero, and otherwise r^2 - r < N <= r^2 + r. A tie cannot occur, because N is an integer. The generators track r and the residual e = N - r^2 row by row. The position uses the receive path rounded to T/64,
 
-    rx64(n, d16) = round(4 sqrt(N)) = 4 r + q
+    rx64(n, d16) = round(4 sqrt(N)) = 4 r + h
 
-where q = 0 when r = 0, and otherwise q is -2 plus the number of these four conditions that hold:
+where h = 0 when r = 0, and otherwise h is -2 plus the number of these four conditions that hold:
 
     64 e >= -48 r + 9,   64 e >= -16 r + 1,   64 e >= 16 r + 1,   64 e >= 48 r + 9
 
-Each condition is (4 r + j + 1/2)^2 <= 16 N for j = -2 to 1, and e in (-r, r] leaves q in -2 to 2, so four compares per generator give the finer rounding with no square root of its own. A receive term in T/16 would leave an error near -36 dB for one angle at four samples per period, because its rounding does not average out over the aperture well enough.
+Each condition is (4 r + j + 1/2)^2 <= 16 N for j = -2 to 1, and e in (-r, r] leaves h in -2 to 2, so four compares per generator give the finer rounding with no square root of its own. A receive term in T/16 would leave an error near -36 dB for one angle at four samples per period, because its rounding does not average out over the aperture well enough.
 
 Sample position
 ~~~~~~~~~~~~~~~
@@ -111,7 +111,7 @@ where sat16 clamps to -32768 and 32767. Every output pixel that the clamp change
 Passes and bands
 ----------------
 
-Column c belongs to lane 0 when floor(c / q) is even. Its partner is column c + q, which runs in lane 1 of the same pass when c + q <= Nx - 1. A lane-0 column without a partner runs alone, and lane 1 produces nothing. The passes of a band are the lane-0 columns in increasing order, numbered pi = 0 to P - 1. With q = 1 the pairs are (0, 1), (2, 3) and so on. With q = 2 they are (0, 2), (1, 3), (4, 6), (5, 7) and so on.
+Column c belongs to lane 0 when floor(c / q) is even. Its partner is column c + q, which runs in lane 1 of the same pass when c + q <= Nx - 1. A lane-0 column without a partner runs alone. Lane 1 then produces nothing, and its 128 taps take weight 0 and need no sample, because column c + q lies outside the image and the planner does not count it. The passes of a band are the lane-0 columns in increasing order, numbered pi = 0 to P - 1. With q = 1 the pairs are (0, 1), (2, 3) and so on. With q = 2 they are (0, 2), (1, 3), (4, 6), (5, 7) and so on.
 
 The image is cut into bands of consecutive rows. Band 0 starts at n_first, and band b + 1 starts at the row after band b ends. For each band, every angle runs in descriptor order, and for each angle every pass in order. A pass runs the band's rows in increasing order, one row a cycle when nothing stalls.
 
@@ -260,7 +260,7 @@ The sequencer holds the job configuration (``cfg``, fields ``ILL_PWB_CFG_*``, an
      - ``saturated``
      - Saturation count of the running job, cleared by ``job_flush`` and at job start.
 
-Port names follow the table. A unit that sends a handshake names its ports ``m_<name>_valid``, ``m_<name>_ready`` and ``m_<name>_<field>``, and the unit that receives it uses ``s_`` (for example ``m_fill_valid`` in the sequencer and ``s_fill_valid`` in the DMA, ``m_desc_beat_data`` in the DMA and ``s_desc_beat_data`` in the sequencer). Pulses and levels keep the names of the table (``job_done``, ``half_filled``, ``fill_done``). Wide row buses are packed with slot 0 in the low bits: ``row_rx`` has 129 slots of 19 bits (``ILL_PWB_RX64_W``), ``row_weight`` 129 slots of 8 bits, ``rd_addr`` 16 slots of 8 bits and ``rd_data`` 16 slots of 256 bits. Every unit has ``aclk`` and ``aresetn``, and the datapath units take ``cfg``, ``cfg_apod`` and ``job_flush``.
+Port names follow the table. A unit that sends a handshake names its ports ``m_<name>_valid``, ``m_<name>_ready`` and ``m_<name>_<field>``, and the unit that receives it uses ``s_`` (for example ``m_fill_valid`` in the sequencer and ``s_fill_valid`` in the DMA, ``m_desc_beat_data`` in the DMA and ``s_desc_beat_data`` in the sequencer). Pulses and levels keep the names of the table (``job_done``, ``half_filled``, ``fill_done``). Wide row buses are packed with slot 0 in the low bits: ``row_rx`` has 129 unsigned slots of 19 bits (``ILL_PWB_RX64_W``, rx64 is at most 264,152), ``row_weight`` 129 slots of 8 bits, ``rd_addr`` 16 slots of 8 bits and ``rd_data`` 16 slots of 256 bits. Every unit has ``aclk`` and ``aresetn``, and the datapath units take ``cfg``, ``cfg_apod`` and ``job_flush``.
 
 ``ill_pwb_isqrt`` is a pipeline that takes one radicand a cycle (``s_valid``, ``s_radicand`` of 34 bits, ``s_tag``) and returns, a fixed number of cycles later, ``m_valid``, ``m_root`` = rx and ``m_residual`` = radicand - root^2 (signed) with the same tag. It has no ready, so its users must take every result.
 
@@ -271,7 +271,7 @@ A generator holds r = rx(n, d16) and the residual e = 64 n^2 + d16^2 - r^2. Movi
 
     e + 64 (2 n + 1) - s (2 r + s) <= r + s
 
-and the new residual is e + 64 (2 n + 1) - s (2 r + s). The generator's output rx64 = 4 r + q is formed from the new r and e. Every step from 0 to 8 is tested in every row, because near n = 0 the step changes by several units from one row to the next. The loader sets each generator to its exact state at the pass's first row through ``ill_pwb_isqrt`` while the previous pass runs.
+and the new residual is e + 64 (2 n + 1) - s (2 r + s). The generator's output rx64 = 4 r + h is formed from the new r and e. Every step from 0 to 8 is tested in every row, because near n = 0 the step changes by several units from one row to the next. The loader sets each generator to its exact state at the pass's first row through ``ill_pwb_isqrt`` while the previous pass runs.
 
 Invariants
 ~~~~~~~~~~
@@ -280,7 +280,7 @@ The checkers assert these in simulation:
 
 - Every output pixel is written exactly once, and no byte outside the output lines is written.
 - No read leaves a channel's recorded samples: every read burst lies within the 16-byte beats that hold bytes of samples k_start to k_end of one channel.
-- No tap inside its aperture reads a sample outside its half's klo to klo + 511.
+- No tap of a valid lane inside its aperture reads a sample outside its half's klo to klo + 511.
 - Every receive value equals rx64(n, d16).
 - No accumulator word is written twice by one angle of a band.
 - Updates of one accumulator entry happen in angle order.
