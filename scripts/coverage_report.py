@@ -21,6 +21,7 @@ import run_tests  # noqa: E402
 
 RTL_LISTS = ["rtl/ill_ste_rf.f", "rtl/ill_ste_bmode.f"]
 COVER_PLAN = "dv/checkers/ill_ste_cover.sv"
+BEAMFORMER_DV = "dv/pwb/"
 COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property", re.M)
 TARGET = 90.0
 TIME_LIMIT = 1800
@@ -85,8 +86,10 @@ def test_sources(test, args):
 
 def collect_tests(args):
     """Tests of the lists plus one run of every unit testbench that no list names."""
-    lists = run_tests.TESTS if isinstance(run_tests.TESTS, list) else [run_tests.TESTS]
-    tests = [test for path in lists if os.path.exists(path) for test in run_tests.parse_list(path)]
+    # Coverage measures the engine only, so the beamformer's tests are left out
+    lists = [path for path in run_tests.TESTS if not path.startswith(BEAMFORMER_DV)]
+    tests = [test for path in lists if os.path.exists(path) for test in run_tests.parse_list(path)
+             if not test["files"].startswith(BEAMFORMER_DV)]
     for path in lists:
         if not os.path.exists(path):
             log(f"FAIL, test list {path} is missing")

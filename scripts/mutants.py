@@ -10,7 +10,8 @@ import shutil
 import subprocess
 import sys
 
-TABLE = "dv/mutants.tsv"
+TABLES = {"engine": "dv/mutants.tsv", "pwb": "dv/pwb/mutants.tsv"}
+PREFIX = {"engine": "m", "pwb": "b"}
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 # A waiver that names an equivalence proof is checked by running it on the mutated copy
@@ -34,6 +35,18 @@ UNITS = {
             "rtl/ill_ste_seq_field.v", "rtl/ill_ste_seq_median.v"],
     "strain": ["rtl/ill_ste_strain.v"],
 }
+
+# Beamformer units, drawn into their own table
+PWB_UNITS = {
+    "regs": ["rtl/ill_pwb_regs.v"],
+    "seq": ["rtl/ill_pwb_seq*.v"],
+    "dma": ["rtl/ill_pwb_dma*.v"],
+    "chbuf": ["rtl/ill_pwb_chbuf.v"],
+    "delay": ["rtl/ill_pwb_delay*.v", "rtl/ill_pwb_isqrt.v"],
+    "taps": ["rtl/ill_pwb_taps*.v"],
+    "compound": ["rtl/ill_pwb_compound*.v"],
+}
+BLOCK_UNITS = {"engine": UNITS, "pwb": PWB_UNITS}
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -86,11 +99,10 @@ def outside_brackets(text, position):
     return depth == 0
 
 
-def candidates(unit):
+def candidates(block, unit):
     lines = []
-    for path in UNITS[unit]:
-        if not os.path.exists(path):
-            continue
+    paths = sorted(path for pattern in BLOCK_UNITS[block][unit] for path in glob.glob(pattern))
+    for path in paths:
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 text = text.rstrip("\n")
@@ -117,11 +129,11 @@ def shuffled(items, seed):
     return [items[int(index)] for index in result.stdout.split()]
 
 
-def read_table():
+def read_table(table):
     rows = []
-    if not os.path.exists(TABLE):
+    if not os.path.exists(table):
         return rows
-    with open(TABLE) as handle:
+    with open(table) as handle:
         for text in handle:
             if text.startswith("#") or text.startswith("id\t") or not text.strip():
                 continue
@@ -129,8 +141,8 @@ def read_table():
     return rows
 
 
-def write_table(rows):
-    with open(TABLE, "w") as handle:
+def write_table(table, rows):
+    with open(table, "w") as handle:
         handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL, never to the\n")
         handle.write("# product, and run against the named test. Drawn by scripts/mutants.py draw; later draws only add rows.\n")
         handle.write("\t".join(COLUMNS) + "\n")
@@ -139,13 +151,14 @@ def write_table(rows):
 
 
 def draw(args):
-    rows = read_table()
+    table = TABLES[args.block]
+    rows = read_table(table)
     taken = {(row["file"], row["line"]) for row in rows}
     units = args.units.split(",")
     per_kind = {"control": args.count // 2, "datapath": args.count - args.count // 2}
     pools = {kind: [] for kind in per_kind}
     for unit in units:
-        for path, number, kind, text, new in shuffled(candidates(unit), args.seed):
+        for path, number, kind, text, new in shuffled(candidates(args.block, unit), args.seed):
             if (path, str(number)) not in taken:
                 pools[kind].append((unit, path, number, kind, text, new))
     next_id = len(rows) + 1
@@ -158,13 +171,13 @@ def draw(args):
                 if picked >= wanted or not by_unit[unit]:
                     continue
                 unit_name, path, number, kind_name, text, new = by_unit[unit].pop(0)
-                rows.append({"id": f"m{next_id:02d}", "unit": unit_name, "kind": kind_name, "file": path,
+                rows.append({"id": f"{PREFIX[args.block]}{next_id:02d}", "unit": unit_name, "kind": kind_name, "file": path,
                              "line": number, "old": text.strip(), "new": new.strip(),
                              "test": args.test_for(unit_name), "waiver": ""})
                 next_id += 1
                 picked += 1
-    write_table(rows)
-    print(f"mutants: table holds {len(rows)} rows")
+    write_table(table, rows)
+    print(f"mutants: {table} holds {len(rows)} rows")
 
 
 def run_one(row, args):
@@ -236,12 +249,18 @@ def prove_equivalent(work, target, config_path):
 
 
 def run(args):
-    rows = read_table()
-    if not rows:
-        print("mutants: FAIL, table is empty")
-        return 1
-    enabled = set(args.units.split(",")) if args.units else set(UNITS)
-    chosen = [row for row in rows if row["unit"] in enabled and (not args.ids or row["id"] in args.ids.split(","))]
+    chosen, rows = [], []
+    for block, table in TABLES.items():
+        block_rows = read_table(table)
+        if block == "engine" and not block_rows:
+            print(f"mutants: FAIL, {table} is empty")
+            return 1
+        rows += block_rows
+        # A beamformer unit runs its rows once its own tests pass; PWB_MUTANT_UNITS names those units
+        units = args.units if block == "engine" else args.pwb_units
+        enabled = set(units.split(",")) if units else (set(UNITS) if block == "engine" else set())
+        chosen += [row for row in block_rows
+                   if row["unit"] in enabled and (not args.ids or row["id"] in args.ids.split(","))]
     print(f"mutants: running {len(chosen)} of {len(rows)} rows")
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -266,6 +285,7 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--block", choices=sorted(TABLES), default="engine")
     draw_parser.add_argument("--units", required=True)
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="illadopsis")
@@ -276,6 +296,7 @@ def main():
     run_parser.add_argument("--sim", required=True)
     run_parser.add_argument("--model", required=True)
     run_parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
+    run_parser.add_argument("--pwb-units", default=os.environ.get("PWB_MUTANT_UNITS", ""))
     run_parser.add_argument("--ids", default="")
     args = parser.parse_args()
     if args.command == "draw":

@@ -13,9 +13,10 @@ import sys
 import threading
 import time
 
-TESTS = ["dv/unit/tests.list", "dv/tb/tests.list"]
+TESTS = ["dv/unit/tests.list", "dv/tb/tests.list", "dv/pwb/tb/tests.list"]
 DEFAULT_FILES = "dv/tb/tb.f"
 DEFAULT_TOP = "tb"
+DEFAULT_DUT = "ill_ste_top"
 TIME_LIMIT = 1800
 # A failing run can print one checker message a cycle for millions of cycles. Its log keeps the first
 # LOG_HEAD_BYTES and the last LOG_TAIL_LINES lines, and the run is stopped once ERROR_LIMIT messages have been
@@ -49,18 +50,31 @@ MODEL_FIGURES = ACCURACY_FIGURES + ["hit_fraction", "strain_error_points"]
 
 
 def parse_list(path):
-    """Each line: name seed [top=T] [files=F] [define=D] [init=random] [+plusarg..] [# known: reason]."""
+    """Each line: name seed [top=T] [files=F] [c=C,..] [define=D] [init=random] [+plusarg..] [# known: reason].
+
+    A line 'defaults: top=T files=F c=C,.. dut=D prefix=P' sets those options for the lines after it, and a test
+    of such a list gets +TEST=name like the engine's own tests. D is the design that a random start fills, and
+    P goes in front of each name in reports, folders and --only, so two blocks can share a test name.
+    """
     tests = []
+    defaults = {"top": DEFAULT_TOP, "files": DEFAULT_FILES, "dut": DEFAULT_DUT, "prefix": ""}
     with open(path) as handle:
         for text in handle:
             body, _, comment = text.partition("#")
             words = body.split()
             if not words:
                 continue
-            test = {"name": words[0], "seed": words[1] if len(words) > 1 else "1", "top": DEFAULT_TOP,
-                    "files": DEFAULT_FILES, "defines": [], "init": "", "plusargs": [],
+            if words[0] == "defaults:":
+                for word in words[1:]:
+                    key, _, value = word.partition("=")
+                    defaults[key] = [name for name in value.split(",") if name] if key == "c" else value
+                continue
+            test = {"name": defaults["prefix"] + words[0], "test": words[0], "seed": words[1] if len(words) > 1 else "1", "top": defaults["top"],
+                    "files": defaults["files"], "defines": [], "init": "", "plusargs": [],
                     "known": comment.strip()[len("known:"):].strip() if comment.strip().startswith("known:") else "",
-                    "tags": comment.strip()}
+                    "tags": comment.strip(), "listed": defaults["files"] != DEFAULT_FILES, "dut": defaults["dut"]}
+            if "c" in defaults:
+                test["c"] = list(defaults["c"])
             for word in words[2:]:
                 if word.startswith("top="):
                     test["top"] = word[4:]
@@ -74,8 +88,9 @@ def parse_list(path):
                     test["init"] = word[5:]
                 else:
                     test["plusargs"].append(word)
-            if test["files"] == DEFAULT_FILES and not any(arg.startswith("+TEST=") for arg in test["plusargs"]):
-                test["plusargs"].append(f"+TEST={test['name']}")
+            top_level = test["files"] == DEFAULT_FILES or test["listed"]
+            if top_level and not any(arg.startswith("+TEST=") for arg in test["plusargs"]):
+                test["plusargs"].append(f"+TEST={test['test']}")
             tests.append(test)
     return tests
 
@@ -166,7 +181,7 @@ def run_test(test, args):
     command += ["--top", test["top"], "--seed", test["seed"]]
     command += [f"-D{define}" for define in test["defines"]]
     if test["init"] == "random":
-        command += shlex.split(args.random_start.replace("SEED", test["seed"]))
+        command += shlex.split(args.random_start.replace("SEED", test["seed"]).replace("DUT", test["dut"]))
     command += test["plusargs"]
     if test["init"] == "random" and "SEED" not in args.random_start:
         # A random start that cannot be asked for would run from reset values and pass unchecked
