@@ -781,7 +781,7 @@
         $display("[%0d] the abort interrupt follows the error response by %0d cycles", cycle,
                  delay);
       end else begin
-        while (cycle + 2 < u_mem.error_cycle + delay + offset) @(posedge aclk);
+        while (longint'(cycle + 2) < longint'(u_mem.error_cycle + delay) + offset) @(posedge aclk);
         reg_write(`ILL_PWB_REG_CTRL, 32'h1 << `ILL_PWB_CTRL_RESUME, 1'b1);
       end
       wait_records(1, 50000);
@@ -821,7 +821,7 @@
       reg_write(`ILL_PWB_REG_IRQ_STATUS, 32'hF, 1'b1);
       submit_now(second);
       start = cycle;
-      while (cycle + 2 < start + delay + offset) @(posedge aclk);
+      while (longint'(cycle + 2) < longint'(start + delay) + offset) @(posedge aclk);
       reg_write(`ILL_PWB_REG_CTRL, 32'h1 << `ILL_PWB_CTRL_POP, 1'b1);
       done_count++;
       wait_records(1, 50000);
