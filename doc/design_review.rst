@@ -112,3 +112,70 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - Each envelope line has its local mean over M samples removed before the decimators, with M a power of two from 16 to 256 and the line's end samples repeated past its ends.
      - ``tracking_rtl`` and ``accuracy_rtl`` on the bmode build, and the model check of ``make test``. The bmode tracking target is still missed, as the README's known issues say
+
+Plane-wave beamformer
+---------------------
+
+The beamformer's plan was reviewed in the same way before its design work, and its amendments were reviewed again once the specification had fixed every rule. Rows B1 to B5 come from the first review. The model's accuracy measurement then found B6, which changed the plan, and the review of the amended plan added B7 to B10. Tests named here are in ``dv/pwb/tb/tests.list`` (run as ``pwb_<name>``) unless another testbench is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Reference job at +8 degrees with t0 = 0 and Ns = 2,048: the last band's channel range reaches about sample 2,222, so a fill of 512 samples from klo reads the start of the next channel's line, or past the end of the data of channel 127 of the last angle. With t0 > 0 the first band starts below sample 0, and with Ns = 64 most of a fill belongs to other channels.
+     - high
+     - A fill reads only the recorded samples max(klo, 0) to min(klo + 511, Ns - 1). Samples outside 0 to Ns - 1 read as zero in the taps, and an empty fill reads nothing and still completes.
+     - ``fill_past_end``, ``band_edges``, ``samples_64`` and ``samples_8192``, with the testbench memory failing any read beat that holds no recorded sample, and the DMA checker's read-range assertion
+   * - B2
+     - A transmit term rounded to T/16 is the same for all 128 taps of a pixel, so its error does not average out, and one steered angle at four samples per period misses the 40 dB accuracy target.
+     - high
+     - The transmit term is carried with 16 fractional bits and rounded to T/64, and the position has a 6-bit interpolation fraction.
+     - The accuracy measurement of the model check (``dv/pwb/model/pwb_model_check.c``) and ``point_targets``
+   * - B3
+     - q = 2, Nx = 255, p16 = 16, 0 degrees, F16 = 64: a planner counting pixels takes Z = 257, but with four rows a word the accumulator then needs 16,575 words against 16,384, and the last columns overwrite the first.
+     - high
+     - The planner counts whole words per lane bank, P ceil(Z / 4) <= 8,192.
+     - ``q2_wide`` and ``accumulator_words``, with the compounder checker's assertion that no word is written twice by one angle of a band
+   * - B4
+     - Both lanes produce a pixel a cycle in lockstep, so writing column c's whole segment before column c + q's fills the lane-1 buffer and stalls the array before column c's segment ends.
+     - high
+     - The two lanes' bursts of a pass alternate, lane 0 first, and the DMA buffers 64 beats per lane.
+     - ``reference_write_stall``, ``write_stall`` and ``odd_columns``
+   * - B5
+     - Unbounded ``ROW_A`` lets a position rise by more than a sample a row or fall, and a large ``COL_A`` pushes the two lanes of a channel out of its sample window.
+     - high
+     - Entry rules 10 and 11 bound ``ROW_A`` to 0 to 32 and ``COL_A`` to 64 p / q, in T/64.
+     - ``steering_bounds`` and ``entry_rules``, at and just beyond each bound
+   * - B6
+     - A receive term rounded to T/16 differs between channels but still leaves an error near -36 dB for one angle at four samples per period, below the 40 dB target.
+     - high
+     - The generators keep their T/16 root and residual, and four compares give the receive path rounded to T/64.
+     - The accuracy measurement of the model check, and the delay generator's unit testbench, which checks every rx64 against round(4 sqrt(N))
+   * - B7
+     - A lone lane-0 column over the last element at +10 degrees: lane 1's column lies past the array span, which the planner does not count, and its in-aperture taps read one to six samples past klo + 511.
+     - low
+     - Lane 1 of a lone pass takes weight 0 on every tap and needs no sample.
+     - ``one_column`` and ``odd_columns``, and the tap array's unit testbench (passes without lane 1)
+   * - B8
+     - Ns = 512, p16 = 64, one angle at 45 degrees, a_min = 64, F16 = 8: at row 0 the planner's bound spans 616 samples, so the job is refused with ROW_FIT although every recorded sample that it reads lies in one half.
+     - low
+     - None yet. The fit test does not clip its range to the recording, which only refuses such jobs and never corrupts one. Listed in the README's known issues.
+     - No test runs this job. ``entry_rules`` checks ROW_FIT on a job that no half can hold.
+   * - B9
+     - Job A aborts, software resumes without popping A's record, and job B aborts. ``ERR_ADDR`` then shows B's address beside A's record.
+     - low
+     - The interface states that ``ERR_ADDR`` belongs to the latest abort and is not part of a record.
+     - ``halt_flush`` and ``read_error``
+   * - B10
+     - rx64 reaches 264,152 at row 8,191, above the largest 19-bit signed value, so a signed reading of the row bus turns it negative.
+     - low
+     - The row bus slots are unsigned, and the tap array zero-extends them.
+     - The delay generator's unit testbench (rows 0 to 8,191 at every pitch)
+
+The second review also checked that every position still rises by 0 or 1 sample a row with rx64, that the planner's bound holds for every in-aperture tap of a valid lane over random legal jobs at the field limits, that the completion FIFO cannot stall the queue, and that every output burst keeps within 16 beats and 4 KB.
