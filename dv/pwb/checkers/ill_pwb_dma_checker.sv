@@ -61,6 +61,7 @@ module ill_pwb_dma_checker (
 );
 
   localparam int ADDR_W = `ILL_ADDR_W;
+  localparam int END_W = ADDR_W + 1;
   localparam int OFFSET_W = $clog2(`ILL_AXI_STRB_W);
   localparam int BEAT_BYTES = `ILL_AXI_STRB_W;
   localparam int PAGE_BEATS = (1 << `ILL_AXI_BOUNDARY_BITS) / BEAT_BYTES;
@@ -77,6 +78,9 @@ module ill_pwb_dma_checker (
   localparam int REPORT_LATENCY = 4;
 
   typedef logic [ADDR_W-1:0] addr_t;
+
+  // An area may end at the top of the address space, so ends carry one more bit.
+  typedef logic [END_W-1:0] end_t;
 
   // Handshakes
   logic ar_take;
@@ -147,7 +151,7 @@ module ill_pwb_dma_checker (
   addr_t wq_addr[$];
   int wq_len[$];
   addr_t wq_lo[$];
-  addr_t wq_hi[$];
+  end_t wq_hi[$];
   int w_beat;
   int w_bursts_started;
   int aw_presented;
@@ -171,29 +175,29 @@ module ill_pwb_dma_checker (
 
   task automatic add_pass(input addr_t start0, input addr_t start1, input logic lane1, input int rows,
                           input logic job_last);
-    addr_t cursor[2];
-    addr_t stop[2];
+    end_t cursor[2];
+    end_t stop[2];
     logic active[2];
     int turn;
     int lane;
     cursor[0] = start0;
     cursor[1] = start1;
-    stop[0] = start0 + addr_t'(2 * rows);
-    stop[1] = start1 + addr_t'(2 * rows);
+    stop[0] = end_t'(start0) + end_t'(2 * rows);
+    stop[1] = end_t'(start1) + end_t'(2 * rows);
     active[0] = 1'b1;
     active[1] = lane1;
     turn = 0;
     while (active[0] || active[1]) begin
-      addr_t block_end;
-      addr_t burst_end;
+      end_t block_end;
+      end_t burst_end;
       lane = (active[1] && (!active[0] || (turn == 1))) ? 1 : 0;
       block_end = ((cursor[lane] / SPLIT_BYTES) + 1) * SPLIT_BYTES;
       burst_end = (stop[lane] < block_end) ? stop[lane] : block_end;
-      aw_owed_addr.push_back((cursor[lane] >> OFFSET_W) << OFFSET_W);
+      aw_owed_addr.push_back(addr_t'((cursor[lane] >> OFFSET_W) << OFFSET_W));
       aw_owed_len.push_back(int'(((burst_end - 1) >> OFFSET_W) - (cursor[lane] >> OFFSET_W)));
-      wq_addr.push_back((cursor[lane] >> OFFSET_W) << OFFSET_W);
+      wq_addr.push_back(addr_t'((cursor[lane] >> OFFSET_W) << OFFSET_W));
       wq_len.push_back(int'(((burst_end - 1) >> OFFSET_W) - (cursor[lane] >> OFFSET_W)));
-      wq_lo.push_back(cursor[lane]);
+      wq_lo.push_back(addr_t'(cursor[lane]));
       wq_hi.push_back(burst_end);
       cursor[lane] = burst_end;
       if (burst_end == stop[lane]) begin
