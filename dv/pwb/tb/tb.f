@@ -18,6 +18,16 @@ dv/pwb/checkers/ill_pwb_compound_checker.sv
 dv/pwb/checkers/ill_pwb_compound_bind.sv
 dv/pwb/checkers/ill_pwb_top_checker.sv
 dv/pwb/checkers/ill_pwb_top_bind.sv
+dv/pwb/checkers/ill_pwb_seq_checker.sv
+dv/pwb/checkers/ill_pwb_seq_bind.sv
+dv/pwb/checkers/ill_pwb_dma_checker.sv
+dv/pwb/checkers/ill_pwb_dma_bind.sv
+dv/pwb/checkers/ill_pwb_delay_checker.sv
+dv/pwb/checkers/ill_pwb_delay_bind.sv
+dv/pwb/checkers/ill_pwb_taps_checker.sv
+dv/pwb/checkers/ill_pwb_taps_bind.sv
+dv/pwb/checkers/ill_pwb_chbuf_checker.sv
+dv/pwb/checkers/ill_pwb_chbuf_bind.sv
 dv/pwb/tb/ill_pwb_tb_pkg.sv
 dv/pwb/tb/ill_pwb_tb_axil.sv
 dv/pwb/tb/ill_pwb_tb_mem.sv
