@@ -189,7 +189,11 @@ def run_one(row, args):
         lines = handle.readlines()
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "gone", "line no longer holds the drawn text"
+        # A line that only moved is still the drawn line when its text is unique in the file
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "gone", "line no longer holds the drawn text"
+        number = matches[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
