@@ -144,6 +144,8 @@ Tests
      - The reference-size job (5 angles, 2,048 samples, 1,600 rows) with 127 columns and the write channel held, so the two lanes' writes queue and interleave
    * - ``steering_bounds``
      - ``ROW_A`` and ``COL_A`` just beyond their bounds on several angles and both q, and a job at both bounds
+   * - ``reference_job``
+     - The reference job (5 angles at -8 to 8 degrees, 128 channels of 2,048 samples, 128 columns, 2,048 rows, F16 = 24, a_min 2, Hann weights, speckle, output shift 5) with reads answered after 40 cycles, write responses 20 cycles after the last beat and no backpressure. It checks every output byte and prints ``COMP_CYCLES`` against at most 800,000 cycles and ``COMP_BUSY`` against at least 85 % of them, with the fill, start and stall counters and both plans
 
 Design review cases
 -------------------

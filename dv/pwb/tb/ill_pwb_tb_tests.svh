@@ -1296,6 +1296,97 @@
     end
   endtask
 
+  // Reference job: the throughput targets under a fixed memory
+  task automatic test_reference_job();
+    pwb_job job;
+    longint unsigned region;
+    bit [31:0] cycles;
+    bit [31:0] busy;
+    bit [31:0] fill;
+    bit [31:0] start;
+    bit [31:0] stall;
+    bit [31:0] bands;
+    longint unsigned busy_tenths;
+    string plan;
+    job = new_job();
+    job.samples = 2048;
+    job.columns = 128;
+    job.rows = 2048;
+    job.first_row = 0;
+    job.pitch16 = 32;
+    job.q = 1;
+    job.x_first16 = 0;
+    job.fnum16 = 24;
+    job.amin = 2;
+    job.t0 = 0;
+    job.shift = 5;
+    job.hann_apod();
+    job.spread_angles(5, 8.0);
+    job.steer();
+
+    // Lines, angles and output on 4 KB boundaries
+    set_stage("place the reference job", 0);
+    job.line_stride = 2 * job.samples;
+    job.angle_stride = 128 * job.line_stride;
+    job.out_stride = 2 * job.rows;
+    job.ch_base = allocate(job.channel_bytes());
+    fill_channels(job);
+    region = allocate(job.output_bytes() + 2 * 4096);
+    pwb_tb_mem_fill_random(region, job.output_bytes() + 2 * 4096, job.data_seed);
+    job.out_base = region + 4096;
+    job.desc_addr = allocate(`ILL_PWB_DESC_BYTES);
+    job.write_descriptor();
+    pwb_tb_mem_snapshot();
+    expect_job(job);
+    check(job.code == 0, $sformatf("the reference job is illegal, code %0d", job.code));
+    check(job.saturated == 0,
+          $sformatf("the model saturates %0d pixels at output shift %0d", job.saturated, job.shift));
+    plan = "";
+    for (int b = 0; b < job.bands; b++) begin
+      plan = {plan, $sformatf(" %0d", pwb_tb_job_band_rows(job.handle, b))};
+    end
+
+    // Fixed memory
+    u_mem.set_backpressure(100);
+    u_mem.set_latency(40, 40, 20, 20);
+    $display("[%0d] memory: reads after 40 cycles, write responses 20 cycles after the last beat",
+             cycle);
+
+    // Run and read the counters
+    submit(job);
+    wait_records(1, job_budget(job));
+    reg_read(`ILL_PWB_REG_COMP_CYCLES, cycles);
+    reg_read(`ILL_PWB_REG_COMP_BUSY, busy);
+    reg_read(`ILL_PWB_REG_FILL_CYCLES, fill);
+    reg_read(`ILL_PWB_REG_START_CYCLES, start);
+    reg_read(`ILL_PWB_REG_STALL_CYCLES, stall);
+    reg_read(`ILL_PWB_REG_BANDS, bands);
+    pop_record(job);
+    check_bands(job);
+    check_done_count();
+    check_memory("after the reference job");
+
+    // Figures
+    $display("%s: COMP_CYCLES %0d, COMP_BUSY %0d, FILL_CYCLES %0d, START_CYCLES %0d, STALL_CYCLES %0d",
+             test_name, cycles, busy, fill, start, stall);
+    $display("%s: plan of the block: %0d bands, first band %0d rows (BANDS 0x%08x)", test_name,
+             bands[28:16], bands[12:0], bands);
+    $display("%s: plan of the model: %0d bands, first band %0d rows, rows of each band:%s",
+             test_name, job.bands, job.first_rows, plan);
+    if (job.bands > 0) begin
+      $display("%s: %0d cycles per band and angle (%0d bands, %0d angles), %0d rows taken in each",
+               test_name, cycles / (job.bands * job.angles), job.bands, job.angles,
+               busy / (job.bands * job.angles));
+    end
+    busy_tenths = (cycles == 0) ? 0 : (1000 * longint'(busy) + cycles / 2) / cycles;
+    $display("target: pwb_job_cycles pwb %0d <= 800000 %s", cycles,
+             (cycles <= 800000) ? "PASS" : "MISS");
+    $display("target: pwb_busy_percent pwb %0d.%0d >= 85 %s", busy_tenths / 10, busy_tenths % 10,
+             (busy_tenths >= 850) ? "PASS" : "MISS");
+    pwb_tb_job_clear();
+    set_stage("counters read", 0);
+  endtask
+
   // Dispatch
   task automatic run_test();
     case (test_name)
@@ -1335,6 +1426,7 @@
       "accumulator_words": test_accumulator_words();
       "reference_write_stall": test_reference_write_stall();
       "steering_bounds": test_steering_bounds();
+      "reference_job": test_reference_job();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
   endtask
