@@ -1,4 +1,4 @@
-# Engine synthesis on ASAP7
+# Engine and beamformer synthesis on ASAP7
 
 if {[llength $argv] < 4} {
   puts stderr "usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR \[THREADS\]"
@@ -13,14 +13,29 @@ set platform_dir $env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform_dir/lib/NLDM
 set lef_dir $platform_dir/lef
 
-# Units of the engine, as placed in ill_ste_top
-set top_instance u_top
-set unit_instances {
-  u_regs u_seq u_dma u_pyramid u_tilebuf u_corr u_peak u_subpix u_strain
-}
-set unit_modules {
-  ill_ste_regs ill_ste_seq ill_ste_dma ill_ste_pyramid ill_ste_tilebuf
-  ill_ste_corr ill_ste_peak ill_ste_subpix ill_ste_strain
+# Units of the block, as placed in its core
+# The engine's builds wrap ill_ste_top in u_top, and the beamformer's top is
+# its core.
+if {[string match ill_pwb_* $top]} {
+  set core ill_pwb_top
+  set unit_prefix ""
+  set unit_instances {
+    u_regs u_seq u_dma u_chbuf u_delay u_taps u_compound
+  }
+  set unit_modules {
+    ill_pwb_regs ill_pwb_seq ill_pwb_dma ill_pwb_chbuf ill_pwb_delay
+    ill_pwb_taps ill_pwb_compound
+  }
+} else {
+  set core ill_ste_top
+  set unit_prefix u_top/
+  set unit_instances {
+    u_regs u_seq u_dma u_pyramid u_tilebuf u_corr u_peak u_subpix u_strain
+  }
+  set unit_modules {
+    ill_ste_regs ill_ste_seq ill_ste_dma ill_ste_pyramid ill_ste_tilebuf
+    ill_ste_corr ill_ste_peak ill_ste_subpix ill_ste_strain
+  }
 }
 set macros {
   fakeram7_256x256 fakeram7_2048x39 fakeram7_64x256
@@ -63,7 +78,7 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # equivalence check can prove the units one at a time.
 set_design_rules -same_polarity
 set_reset_inputs aresetn
-set_keep_hierarchy -in_place [concat ill_ste_top $unit_modules]
+set_keep_hierarchy -in_place [concat $core $unit_modules]
 
 # Read the design from its file list
 # A list may name further lists with -f, whose paths count from the current
@@ -127,7 +142,7 @@ section failing
 report_checks -path_count 100000 -format end -slack_max 0 -digits 1
 foreach unit $unit_instances {
   section "unit_paths $unit"
-  report_checks -path_count 10 -digits 1 -to [get_cells $top_instance/$unit/*]
+  report_checks -path_count 10 -digits 1 -to [get_cells $unit_prefix$unit/*]
 }
 section "unit_paths ports"
 report_checks -path_count 3 -digits 1 -to [all_outputs]

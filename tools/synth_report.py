@@ -1,34 +1,11 @@
 #!/usr/bin/env python3
-"""Synthesis summary of the engine builds."""
+"""Synthesis summary of the engine builds and the beamformer."""
 
 import argparse
 import re
 import sys
 from pathlib import Path
 
-UNITS = [
-    "u_regs",
-    "u_seq",
-    "u_dma",
-    "u_pyramid",
-    "u_tilebuf",
-    "u_corr",
-    "u_peak",
-    "u_subpix",
-    "u_strain",
-]
-UNIT_MODULES = {
-    "ill_ste_regs": "u_regs",
-    "ill_ste_seq": "u_seq",
-    "ill_ste_dma": "u_dma",
-    "ill_ste_pyramid": "u_pyramid",
-    "ill_ste_tilebuf": "u_tilebuf",
-    "ill_ste_corr": "u_corr",
-    "ill_ste_peak": "u_peak",
-    "ill_ste_subpix": "u_subpix",
-    "ill_ste_strain": "u_strain",
-}
-TOP_INSTANCE = "u_top"
 MACRO_PATTERN = re.compile(r"^(fakeram\w+|fakeregfile\w+)$")
 PATHS_SHOWN = 2
 
@@ -42,6 +19,7 @@ DERATE_RE = re.compile(r"^Figures \(ps, fF\):.* derate ([\d.]+)")
 ENDPOINT_RE = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)(?:, from (\S+))?$")
 STARTPOINT_RE = re.compile(r"^Startpoint (\S+),")
 MODULE_RE = re.compile(r"^=== (.+) ===$")
+UNIT_MODULE_RE = re.compile(r"^ill_[a-z]+_([a-z]+)$")
 TOTAL_RE = re.compile(r"^\s*(\d+)\s+([\d.]+) cells$")
 CELL_RE = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+(\S+)$")
 
@@ -51,7 +29,7 @@ class ReportError(Exception):
 
 
 def read_sections(path):
-    """Split the report into its named sections."""
+    """Split the report into its named sections, and name the units it covers."""
     sections = {}
     name = None
     for line in path.read_text().splitlines():
@@ -64,17 +42,21 @@ def read_sections(path):
     for needed in ["results", "worst_slack", "failing", "estimate", "cells", "end"]:
         if needed not in sections:
             raise ReportError(f"{path}: no section '{needed}'")
-    for unit in UNITS + ["ports"]:
-        if f"unit_paths {unit}" not in sections:
-            raise ReportError(f"{path}: no section 'unit_paths {unit}'")
-    return sections
+    units = [name.split()[1] for name in sections if name.startswith("unit_paths ")]
+    if "ports" not in units:
+        raise ReportError(f"{path}: no section 'unit_paths ports'")
+    units.remove("ports")
+    if not units:
+        raise ReportError(f"{path}: no unit sections")
+    return sections, units
 
 
-def unit_of(name):
-    """Name the unit under the engine top that holds a pin, or None."""
+def unit_of(name, units):
+    """Name the unit that holds a pin, under the engine's u_top or the top itself, or None."""
     parts = name.split("/")
-    if len(parts) >= 3 and parts[0] == TOP_INSTANCE:
-        return parts[1]
+    for index, part in enumerate(parts[:2]):
+        if part in units and len(parts) >= index + 2:
+            return part
     return None
 
 
@@ -116,7 +98,7 @@ def parse_margin(lines, path):
     raise ReportError(f"{path}: no figures in the estimate")
 
 
-def parse_failing(lines, path):
+def parse_failing(lines, path, units):
     """Count failing endpoints by unit from the one-line-per-endpoint list."""
     counts = {}
     for line in lines:
@@ -127,7 +109,7 @@ def parse_failing(lines, path):
         if not match:
             raise ReportError(f"{path}: unread line in failing endpoints: {line}")
         end, start = match.group(1), match.group(3) or ""
-        unit = unit_of(end) or unit_of(start) or "ports"
+        unit = unit_of(end, units) or unit_of(start, units) or "ports"
         counts[unit] = counts.get(unit, 0) + 1
     return counts
 
@@ -179,12 +161,13 @@ def parse_cells(lines, path):
     return modules
 
 
-def unit_totals(modules, path):
+def unit_totals(modules, path, unit_names):
     units = {}
     for name, module in modules.items():
         base = name.split("__")[0].split("$")[0]
-        unit = UNIT_MODULES.get(base)
-        if unit is None:
+        match = UNIT_MODULE_RE.match(base)
+        unit = f"u_{match.group(1)}" if match else None
+        if unit not in unit_names:
             continue
         total = units.setdefault(unit, {"cells": 0, "area": 0.0, "macros": {}})
         total["cells"] += module["cells"]
@@ -192,7 +175,7 @@ def unit_totals(modules, path):
         for macro, (count, area) in module["macros"].items():
             seen = total["macros"].get(macro, (0, 0.0))
             total["macros"][macro] = (seen[0] + count, seen[1] + area)
-    for unit in UNITS:
+    for unit in unit_names:
         if unit not in units:
             raise ReportError(f"{path}: no cell usage for {unit}")
     whole = modules.get("design hierarchy")
@@ -205,17 +188,17 @@ def summarize(build_dir):
     report = build_dir / "synth.rpt"
     if not report.exists():
         raise ReportError(f"{report}: missing")
-    sections = read_sections(report)
+    sections, unit_names = read_sections(report)
     worst = parse_worst_slack(sections["worst_slack"], report)
     estimate = parse_estimate(build_dir / "synth.log")
     margin = parse_margin(sections["estimate"], report)
-    failing = parse_failing(sections["failing"], report)
+    failing = parse_failing(sections["failing"], report, unit_names)
     unit_paths = {}
-    for unit in UNITS + ["ports"]:
+    for unit in unit_names + ["ports"]:
         name = f"unit_paths {unit}"
         unit_paths[unit] = parse_paths(sections[name], report, name)
     modules = parse_cells(sections["cells"], report)
-    units, whole = unit_totals(modules, report)
+    units, whole = unit_totals(modules, report, unit_names)
 
     print(f"synth: {build_dir.name}")
     verdict = "met" if worst >= 0 else "MISSED"
@@ -226,7 +209,7 @@ def summarize(build_dir):
     )
     print(f"  failing endpoints {sum(failing.values())}")
     print("  worst paths by unit (slack ps, failing endpoints, start -> end)")
-    for unit in UNITS + ["ports"]:
+    for unit in unit_names + ["ports"]:
         paths = unit_paths[unit]
         if not paths:
             print(f"    {unit:10s} no timed path")
@@ -240,7 +223,7 @@ def summarize(build_dir):
             label = f"{unit:10s} {failing.get(unit, 0):5d}" if index == 0 else " " * 16
             print(f"    {label} {slack:8.1f}  {start} -> {end}")
     print("  cells and area by unit (area in um2, macros included)")
-    for unit in UNITS:
+    for unit in unit_names:
         total = units[unit]
         macros = ", ".join(f"{count} {name}" for name, (count, _) in sorted(total["macros"].items()))
         suffix = f"  ({macros})" if macros else ""
