@@ -52,14 +52,21 @@ elab-pwb:
 	@echo "elab: ill_pwb_top"
 	$(ELAB_CMD) -Irtl $(addprefix --ours ,$(MACROS)) --top ill_pwb_top -f rtl/ill_pwb.f
 
-# Synthesis of every shipped build at the slow corner
-synth: $(addprefix synth-,$(BUILDS))
-	$(SYNTH_REPORT) $(addprefix $(BUILD)/synth/,$(BUILDS))
+# Synthesis of every shipped build and the beamformer at the slow corner
+.PHONY: synth-pwb
+
+synth: $(addprefix synth-,$(BUILDS)) synth-pwb
+	$(SYNTH_REPORT) $(addprefix $(BUILD)/synth/,$(BUILDS) pwb)
 
 synth-%:
 	@mkdir -p $(BUILD)/synth/$*
 	@echo "synth: ill_ste_$*, messages in $(BUILD)/synth/$*/synth.log"
 	$(call SYNTH_RUN,ill_ste_$*,rtl/ill_ste_$*.f,syn/ill_ste.sdc,$(BUILD)/synth/$*)
+
+synth-pwb:
+	@mkdir -p $(BUILD)/synth/pwb
+	@echo "synth: ill_pwb_top, messages in $(BUILD)/synth/pwb/synth.log"
+	$(call SYNTH_RUN,ill_pwb_top,rtl/ill_pwb.f,syn/ill_pwb.sdc,$(BUILD)/synth/pwb)
 
 # Line and branch coverage of the RTL under Verilator, from every test of the list and the unit testbenches
 COV_JOBS ?= 6
