@@ -32,14 +32,18 @@ lint-pwb:
 	slang -q -Irtl -f rtl/ill_pwb.f $(MACROS) --top ill_pwb_top
 
 # Unit, top-level and target tests
-test: $(BUILD)/model_check
+test: $(BUILD)/model_check $(BUILD)/pwb_model_check
 	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
 	  --sim "$(SIM_CMD)" --random-start "$(call SIM_RANDOM_START,SEED,DUT)" \
-	  --model "$(MODEL_SRC)" --model-check $(BUILD)/model_check
+	  --model "$(MODEL_SRC)" --model-check $(BUILD)/model_check --pwb-model-check $(BUILD)/pwb_model_check
 
 $(BUILD)/model_check: $(wildcard dv/model/*.c dv/model/*.h)
 	@mkdir -p $(BUILD)
 	cc $(CFLAGS_MODEL) -o $@ $(filter-out dv/model/ill_ste_dpi.c,$(wildcard dv/model/*.c)) -lm
+
+$(BUILD)/pwb_model_check: $(wildcard dv/pwb/model/*.c dv/pwb/model/*.h)
+	@mkdir -p $(BUILD)
+	cc $(CFLAGS_MODEL) -o $@ dv/pwb/model/pwb_model_check.c dv/pwb/model/ill_pwb_model.c dv/pwb/model/ill_pwb_chan.c -lm
 
 # Elaboration checks: no latch, loop, undriven or multiply driven net
 elab: $(addprefix elab-,$(BUILDS)) elab-pwb
@@ -83,9 +87,13 @@ FORMAL_JOBS ?= 4
 formal:
 	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
 
+# Beamformer units whose rows of dv/pwb/mutants.tsv run
+PWB_MUTANT_UNITS = regs,seq,dma,chbuf,delay,taps,compound
+
 # Deliberate one-line faults against their tests, or their equivalence proofs
 mutants:
-	python3 scripts/mutants.py run --build $(BUILD) --jobs $(JOBS) --sim "$(SIM_CMD)" --model "$(MODEL_SRC)"
+	python3 scripts/mutants.py run --build $(BUILD) --jobs $(JOBS) --sim "$(SIM_CMD)" --model "$(MODEL_SRC)" \
+	  --pwb-units "$(PWB_MUTANT_UNITS)"
 
 clean:
 	rm -rf $(BUILD)

@@ -33,10 +33,16 @@ KNOWN_TARGETS = "dv/tb/known_targets.list"
 GROUPS = [("throughput", ["job_cycles", "array_busy_percent"]),
           ("accuracy", ["axial_rms", "lateral_rms", "ncc_error"]),
           ("tracking", ["hit_fraction"]),
-          ("strain", ["strain_error_points"])]
+          ("strain", ["strain_error_points"]),
+          ("beamformer throughput", ["pwb_job_cycles", "pwb_busy_percent"]),
+          ("beamformer accuracy", ["pwb_accuracy_db"]),
+          ("beamformer point targets", ["pwb_point_pixel", "pwb_point_db"])]
 FIGURES = [figure for _, figures in GROUPS for figure in figures]
 SUFFIXES = ["", "_inset", "_full"]
-BUILD_NAMES = ["rf", "bmode"]
+BUILD_NAMES = ["rf", "bmode", "pwb"]
+BEAMFORMER_TOP = "tb_pwb"
+# Beamformer figures carry their case after the name, as in pwb_accuracy_db_1angle_p4
+CASE_FIGURES = ["pwb_accuracy_db", "pwb_point_pixel", "pwb_point_db"]
 TARGET_LINE = re.compile(r"^target: (?P<figure>\S+) (?P<build>\S+) (?P<value>\S+) (?P<op>\S+) (?P<limit>\S+) "
                          r"(?P<verdict>\S+)(?P<note> .*)?$")
 
@@ -45,8 +51,12 @@ ACCURACY_FIGURES = [figure + suffix for suffix in ("_inset", "_full")
                     for figure in ("axial_rms", "lateral_rms", "ncc_error")]
 TEST_FIGURES = {"reference_job": ["job_cycles", "array_busy_percent"],
                 "accuracy_rtl": ACCURACY_FIGURES,
-                "tracking_rtl": ["hit_fraction", "strain_error_points"]}
+                "tracking_rtl": ["hit_fraction", "strain_error_points"],
+                "pwb_reference_job": ["pwb_job_cycles", "pwb_busy_percent"]}
 MODEL_FIGURES = ACCURACY_FIGURES + ["hit_fraction", "strain_error_points"]
+POINT_CASES = [f"{name}_{index}" for name in ("unsteered", "steered") for index in range(12)]
+PWB_MODEL_FIGURES = ([f"pwb_accuracy_db_{angles}angle_p{period}" for angles in (1, 5) for period in (4, 8)] +
+                     [f"{figure}_{case}" for case in POINT_CASES for figure in ("pwb_point_pixel", "pwb_point_db")])
 
 
 def parse_list(path):
@@ -207,7 +217,7 @@ def run_targets(args):
     output = ""
     report = []
     if not os.path.exists(args.model_check):
-        return False, f"targets: FAIL, {args.model_check} is missing\n", output
+        return False, f"targets: FAIL, {args.model_check} is missing\n", output, ""
     report.append("targets: model accuracy and tracking\n")
     for mode in (["all"], ["selftest", "300", "1"]):
         result = subprocess.run([args.model_check] + mode, capture_output=True, text=True)
@@ -223,7 +233,28 @@ def run_targets(args):
     if result.returncode != 0:
         report.append("targets: FAIL, cross-check\n")
         ok = False
-    return ok, "".join(report), output
+
+    # Beamformer accuracy and point targets, and its double path against a numpy delay-and-sum
+    pwb_output = ""
+    if not os.path.exists(args.pwb_model_check):
+        report.append(f"targets: FAIL, {args.pwb_model_check} is missing\n")
+        return False, "".join(report), output, pwb_output
+    report.append("targets: beamformer accuracy and point targets\n")
+    dump = os.path.join(args.build, "pwb_crosscheck")
+    os.makedirs(dump, exist_ok=True)
+    result = subprocess.run([args.pwb_model_check, "--dump", dump], capture_output=True, text=True)
+    report.append(result.stdout + result.stderr)
+    pwb_output = result.stdout
+    if result.returncode != 0 or not result.stdout.strip():
+        report.append("targets: FAIL, pwb_model_check did not complete\n")
+        ok = False
+    report.append("targets: beamformer double path against a numpy delay-and-sum\n")
+    result = subprocess.run([sys.executable, "scripts/pwb_crosscheck.py", dump], capture_output=True, text=True)
+    report.append(result.stdout + result.stderr)
+    if result.returncode != 0:
+        report.append("targets: FAIL, beamformer cross-check\n")
+        ok = False
+    return ok, "".join(report), output, pwb_output
 
 
 def figure_base(figure):
@@ -231,6 +262,9 @@ def figure_base(figure):
     for suffix in SUFFIXES[1:]:
         if figure.endswith(suffix) and figure[: -len(suffix)] in FIGURES:
             return figure[: -len(suffix)]
+    for base in CASE_FIGURES:
+        if figure.startswith(base + "_"):
+            return base
     return figure if figure in FIGURES else None
 
 
@@ -338,7 +372,8 @@ def print_summary(rows):
     groups = {figure: group for group, figures in GROUPS for figure in figures}
     grids = {"": 0, "_inset": 1, "_full": 2}
     rows = sorted(rows, key=lambda row: (order[row["base"]], BUILD_NAMES.index(row["build"]),
-                                         grids[row["figure"][len(row["base"]):]], row["source"]))
+                                         grids.get(row["figure"][len(row["base"]):], len(grids)), row["figure"],
+                                         row["source"]))
     header = ("group", "figure", "build", "source", "value", "target", "result")
     table = [header] + [(groups[row["base"]], row["figure"], row["build"], row["source"], row["value"],
                          f"{row['op']} {row['limit']}", row["status"]) for row in rows]
@@ -356,6 +391,7 @@ def main():
     parser.add_argument("--random-start", default="")
     parser.add_argument("--model", required=True)
     parser.add_argument("--model-check", default="build/model_check")
+    parser.add_argument("--pwb-model-check", default="build/pwb_model_check")
     parser.add_argument("--rtl-root", default="")
     parser.add_argument("--only", default="")
     parser.add_argument("--no-targets", action="store_true")
@@ -393,6 +429,8 @@ def main():
             build = None
             if test["top"] == DEFAULT_TOP:
                 build = "bmode" if BMODE_DEFINE in test["defines"] else "rf"
+            elif test["top"] == BEAMFORMER_TOP:
+                build = "pwb"
             with open(log, errors="replace") as handle:
                 found, bad = parse_targets(handle.read(), source, build)
             targets += found
@@ -413,14 +451,19 @@ def main():
         print("".join(lines[:12]), end="")
     targets_ok = True
     if model_run is not None:
-        targets_ok, report, output = model_run.result()
+        targets_ok, report, output, pwb_output = model_run.result()
         model_pool.shutdown()
         print(report, end="", flush=True)
         sources_ran.add("model_check")
         found, bad = parse_targets(output, "model_check")
         targets += found
         problems += bad
-        expected += [(figure, build, "model_check") for build in BUILD_NAMES for figure in MODEL_FIGURES]
+        expected += [(figure, build, "model_check") for build in ("rf", "bmode") for figure in MODEL_FIGURES]
+        sources_ran.add("pwb_model_check")
+        found, bad = parse_targets(pwb_output, "pwb_model_check", "pwb")
+        targets += found
+        problems += bad
+        expected += [(figure, "pwb", "pwb_model_check") for figure in PWB_MODEL_FIGURES]
     if not targets_ok:
         failed.append(({"name": "targets"}, ""))
 

@@ -195,7 +195,7 @@ static void accuracy_case(const job_t *job) {
   }
   double db = 10.0 * log10(out_power / error_power);
   printf("  output RMS %.1f, error RMS %.3f\n", sqrt(out_power / pixels), sqrt(error_power / pixels));
-  printf("target: pwb_accuracy_db %s %.1f >= %.0f %s\n", job->name, db, ACCURACY_TARGET_DB,
+  printf("target: pwb_accuracy_db_%s pwb %.1f >= %.0f %s\n", job->name, db, ACCURACY_TARGET_DB,
          verdict(db >= ACCURACY_TARGET_DB));
   pwb_result_free(&result);
   free(s.bytes);
@@ -251,14 +251,15 @@ static void point_case(const job_t *job) {
     peak_near(&result, NULL, scale, column, row, &fixed_column, &fixed_row, &fixed_peak);
     peak_near(&result, result.exact, scale, column, row, &exact_column, &exact_row, &exact_peak);
     double db = 20.0 * log10(fixed_peak / exact_peak);
-    int pass = fixed_column == exact_column && abs(fixed_row - exact_row) <= 1 &&
-               fabs(db) <= POINT_TARGET_DB;
+    int distance = abs(fixed_column - exact_column) + abs(fixed_row - exact_row);
     printf("  target (%.0f, %.0f) at pixel (%d, %d): fixed peak %.0f at (%d, %d), "
            "double peak %.1f at (%d, %d)\n",
            target->x, target->z, column, row + job->first_row, fixed_peak, fixed_column,
            fixed_row, exact_peak, exact_column, exact_row);
-    printf("target: pwb_point_db %s_%d %.3f <= %.1f %s\n", job->name, t, fabs(db),
-           POINT_TARGET_DB, verdict(pass));
+    printf("target: pwb_point_pixel_%s_%d pwb %d <= 0 %s\n", job->name, t, distance,
+           verdict(distance == 0));
+    printf("target: pwb_point_db_%s_%d pwb %.3f <= %.1f %s\n", job->name, t, fabs(db),
+           POINT_TARGET_DB, verdict(fabs(db) <= POINT_TARGET_DB));
   }
   pwb_result_free(&result);
   free(s.bytes);
@@ -462,13 +463,13 @@ int main(int argc, char **argv) {
   entry_cases();
 
   /* Speckle accuracy */
-  job_t job = reference_job("speckle_1angle_p4", 1, 4.0);
+  job_t job = reference_job("1angle_p4", 1, 4.0);
   accuracy_case(&job);
-  job = reference_job("speckle_1angle_p8", 1, 8.0);
+  job = reference_job("1angle_p8", 1, 8.0);
   accuracy_case(&job);
-  job = reference_job("speckle_5angle_p4", 5, 4.0);
+  job = reference_job("5angle_p4", 5, 4.0);
   accuracy_case(&job);
-  job = reference_job("speckle_5angle_p8", 5, 8.0);
+  job = reference_job("5angle_p8", 5, 8.0);
   accuracy_case(&job);
 
   /* Point targets on the column grid */
