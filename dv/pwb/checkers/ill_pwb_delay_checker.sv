@@ -145,6 +145,11 @@ module ill_pwb_delay_checker (
 
   default disable iff (!aresetn);
 
+  // Quiet in reset, from its second cycle, since the first still shows the old registers
+  reset_quiet :
+  assert property (disable iff (1'b0) !aresetn && $past(!aresetn) |-> !s_pass_ready && !m_row_valid)
+  else $error("%m: pass ready or row valid while held in reset");
+
   // Handshakes
   pass_held :
   assert property (s_pass_valid && !s_pass_ready && !job_flush |=> job_flush || (s_pass_valid && $stable(
