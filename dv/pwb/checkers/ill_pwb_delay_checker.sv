@@ -147,7 +147,7 @@ module ill_pwb_delay_checker (
 
   // Quiet in reset, from its second cycle, since the first still shows the old registers
   reset_quiet :
-  assert property (disable iff (1'b0) !aresetn && $past(!aresetn) |-> !s_pass_ready && !m_row_valid)
+  assert property (disable iff (1'b0) !aresetn ##1 !aresetn |-> !s_pass_ready && !m_row_valid)
   else $error("%m: pass ready or row valid while held in reset");
 
   // Handshakes

@@ -226,4 +226,9 @@ module ill_pwb_regs_checker (
   )))
   else $error("%m: irq does not follow IRQ_STATUS and IRQ_ENABLE by one cycle");
 
+  // Leave reset with irq low, the OR of the cleared registers
+  irq_low_after_reset :
+  assert property (@(posedge aclk) disable iff (!aresetn) !$past(aresetn) |-> !irq)
+  else $error("%m: irq high in the first cycle after reset");
+
 endmodule

@@ -32,3 +32,23 @@ bind ill_pwb_taps ill_pwb_taps_checker u_taps_checker (
     .queue_push(pipe_valid_reg[LATENCY-1]),
     .queue_ready(queue_ready)
 );
+
+bind ill_pwb_taps_bank ill_pwb_taps_bank_checker u_bank_checker (
+    .aclk(aclk),
+    .aresetn(aresetn),
+    .flush(flush),
+    .take(take),
+    .issue_valid(issue_valid_reg),
+    .land_any(|land_valid),
+    .rd_en(rd_en)
+);
+
+bind ill_pwb_taps_window ill_pwb_taps_window_checker #(
+    .ROLES(ROLES)
+) u_window_checker (
+    .aclk(aclk),
+    .aresetn(aresetn),
+    .flush(flush),
+    .have(have_reg),
+    .asked(asked_reg)
+);

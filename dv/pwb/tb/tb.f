@@ -25,6 +25,8 @@ dv/pwb/checkers/ill_pwb_dma_bind.sv
 dv/pwb/checkers/ill_pwb_delay_checker.sv
 dv/pwb/checkers/ill_pwb_delay_bind.sv
 dv/pwb/checkers/ill_pwb_taps_checker.sv
+dv/pwb/checkers/ill_pwb_taps_bank_checker.sv
+dv/pwb/checkers/ill_pwb_taps_window_checker.sv
 dv/pwb/checkers/ill_pwb_taps_bind.sv
 dv/pwb/checkers/ill_pwb_chbuf_checker.sv
 dv/pwb/checkers/ill_pwb_chbuf_bind.sv

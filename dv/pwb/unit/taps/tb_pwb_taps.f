@@ -18,6 +18,8 @@ dv/checkers/ill_fifo_checker.sv
 dv/checkers/ill_skid_checker.sv
 dv/checkers/ill_common_binds.sv
 dv/pwb/checkers/ill_pwb_taps_checker.sv
+dv/pwb/checkers/ill_pwb_taps_bank_checker.sv
+dv/pwb/checkers/ill_pwb_taps_window_checker.sv
 dv/pwb/checkers/ill_pwb_taps_bind.sv
 dv/pwb/checkers/ill_pwb_chbuf_checker.sv
 dv/pwb/unit/taps/tb_pwb_taps.sv
