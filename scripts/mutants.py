@@ -15,7 +15,7 @@ PREFIX = {"engine": "m", "pwb": "b"}
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 # A waiver that names an equivalence proof is checked by running it on the mutated copy
-PROOF = re.compile(r"dv/formal/[\w.-]+\.eqy")
+PROOF = re.compile(r"dv/(?:pwb/)?formal/[\w.-]+\.eqy")
 PROOF_TIME_LIMIT = 3600
 
 # Units and the files whose lines may be drawn
