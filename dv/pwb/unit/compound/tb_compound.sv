@@ -355,8 +355,12 @@ module tb_compound;
     pix_rate[0] = 70;
     pix_rate[1] = 40;
     drivers_on = 1'b1;
-    while (pixel_q[0].size() > pixels) begin
+    idle_cycles = 0;
+    while ((pixel_q[0].size() > pixels) && (idle_cycles <= WATCHDOG_CYCLES)) begin
       @(posedge aclk);
+    end
+    if (idle_cycles > WATCHDOG_CYCLES) begin
+      fail($sformatf("[flush] stuck at cycle %0d with %0d pixels of lane 0 left", cycle, pixel_q[0].size()));
     end
     job_flush <= 1'b1;
     drivers_on = 1'b0;
