@@ -8,6 +8,10 @@ MACROS = $(wildcard dv/macros/*.v)
 include tools/tools.mk
 
 CFLAGS_MODEL = -O2 -std=c11 -Wall -Wextra
+
+# Python for the test runner and its cross-checks, which need numpy and scipy: the
+# virtual environment that .ci/run makes under the build folder, where there is one
+PYTHON ?= $(if $(wildcard $(BUILD)/venv/bin/python),$(BUILD)/venv/bin/python,python3)
 MODEL_SRC = $(filter-out dv/model/model_check.c,$(wildcard dv/model/*.c))
 
 .PHONY: all lint test elab synth mutants clean
@@ -33,7 +37,7 @@ lint-pwb:
 
 # Unit, top-level and target tests
 test: $(BUILD)/model_check $(BUILD)/pwb_model_check
-	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
+	$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
 	  --sim "$(SIM_CMD)" --random-start "$(call SIM_RANDOM_START,SEED,DUT)" \
 	  --model "$(MODEL_SRC)" --model-check $(BUILD)/model_check --pwb-model-check $(BUILD)/pwb_model_check
 
