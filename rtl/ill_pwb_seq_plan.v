@@ -40,8 +40,12 @@ module ill_pwb_seq_plan (
   localparam TX_W = `ILL_PWB_TX_W;
   localparam TXR_W = TX_W - `ILL_PWB_TX_FRAC;
   localparam ROW_A_USED_W = 22;
-  localparam ROW_PRODUCT_W = ROW_W + ROW_A_USED_W;
-  localparam COL_PRODUCT_W = `ILL_PWB_COLUMN_W + `ILL_PWB_COL_A_W + 1;
+  localparam COL_A_W = `ILL_PWB_COL_A_W;
+  localparam ROW_A_LOW_W = ROW_A_USED_W / 2;
+  localparam COL_A_LOW_W = COL_A_W / 2;
+  localparam ROW_PART_W = ROW_W + ROW_A_LOW_W;
+  localparam COL_LOW_W = `ILL_PWB_COLUMN_W + COL_A_LOW_W;
+  localparam COL_HIGH_W = `ILL_PWB_COLUMN_W + 1 + COL_A_W - COL_A_LOW_W;
   localparam ORIGIN_SHIFT = `ILL_PWB_TX_FRAC - `ILL_PWB_ORIGIN_FRAC;
   localparam OFFSET_W = 22;
   localparam LOW_W = TXR_W + 1;
@@ -62,6 +66,12 @@ module ill_pwb_seq_plan (
   localparam TRIPLE_W = RX_W + 2;
   localparam QUARTERS = 4;
   localparam COUNT_W = ANGLE_W + 1;
+
+  // Transmit sum: six terms, added in two halves
+  localparam TERMS = 6;
+  localparam TX_LOW_W = TX_W / 2;
+  localparam TX_HIGH_W = TX_W - TX_LOW_W;
+  localparam TX_CARRY_W = 3;
 
   // Half-open limit of the fit: 64 x 511 plus t0
   localparam [MARGIN_W-1:0] HALF_MARGIN = 64 * (`ILL_PWB_HALF_SAMPLES - 1);
@@ -131,18 +141,20 @@ module ill_pwb_seq_plan (
   reg [`ILL_PWB_COLUMN_W-1:0] fetch_column_reg;
   reg [`ILL_PWB_ROW_A_W-1:0] fetch_origin_reg;
   reg [ROW_A_USED_W-1:0] fetch_row_a_reg;
-  reg [`ILL_PWB_COL_A_W-1:0] fetch_col_a_reg;
+  reg [COL_A_W-1:0] fetch_col_a_reg;
   reg product_valid_reg;
   reg [KIND_W-1:0] product_kind_reg;
   reg [ANGLE_W-1:0] product_angle_reg;
   reg [`ILL_PWB_ROW_A_W-1:0] product_origin_reg;
-  reg [ROW_PRODUCT_W-1:0] row_product_reg;
-  reg [COL_PRODUCT_W-1:0] col_product_reg;
+  reg [ROW_PART_W-1:0] row_low_reg;
+  reg [ROW_PART_W-1:0] row_high_reg;
+  reg [COL_LOW_W-1:0] col_low_reg;
+  reg [COL_HIGH_W-1:0] col_high_reg;
   reg base_valid_reg;
   reg [KIND_W-1:0] base_kind_reg;
   reg [ANGLE_W-1:0] base_angle_reg;
-  reg [TX_W-1:0] base_reg;
-  reg [ROW_PRODUCT_W-1:0] base_row_product_reg;
+  reg [TX_LOW_W+TX_CARRY_W-1:0] base_low_reg;
+  reg [TERMS*TX_HIGH_W-1:0] base_high_reg;
   reg tx_valid_reg;
   reg [KIND_W-1:0] tx_kind_reg;
   reg [ANGLE_W-1:0] tx_angle_reg;
@@ -348,8 +360,8 @@ module ill_pwb_seq_plan (
   // Fetch the angle's fields. The lowest transmit term of a row is at the
   // column where col_a points down, the highest where it points up.
   wire [FIELDS_W-1:0] slot_fields = angle_fields[FIELDS_W*slot_angle_reg+:FIELDS_W];
-  wire [`ILL_PWB_COL_A_W-1:0] slot_col_a = slot_fields[`ILL_PWB_ANGLE_COL_A];
-  wire col_a_down = slot_col_a[`ILL_PWB_COL_A_W-1];
+  wire [COL_A_W-1:0] slot_col_a = slot_fields[`ILL_PWB_ANGLE_COL_A];
+  wire col_a_down = slot_col_a[COL_A_W-1];
   wire at_last_column = (slot_kind_reg == KIND_LOW) ? col_a_down : (slot_kind_reg == KIND_FIT) ? !col_a_down : 1'b0;
 
   // Row_a is checked to lie in 0 to 2^21 before any band is planned, so its
@@ -376,7 +388,11 @@ module ill_pwb_seq_plan (
     fetch_col_a_reg <= slot_col_a;
   end
 
-  // Multiply by the row and the column
+  // Multiply the row by row_a and the column by col_a, each in two halves.
+  // One full-width product missed the clock.
+  wire signed [`ILL_PWB_COLUMN_W:0] column_signed = {1'b0, fetch_column_reg};
+  wire signed [COL_A_W-COL_A_LOW_W-1:0] col_a_high = fetch_col_a_reg[COL_A_W-1:COL_A_LOW_W];
+
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
       product_valid_reg <= 1'b0;
@@ -389,20 +405,46 @@ module ill_pwb_seq_plan (
     product_kind_reg <= fetch_kind_reg;
     product_angle_reg <= fetch_angle_reg;
     product_origin_reg <= fetch_origin_reg;
-    row_product_reg <= fetch_row_reg * fetch_row_a_reg;
-    col_product_reg <= $signed({1'b0, fetch_column_reg}) * $signed(fetch_col_a_reg);
+    row_low_reg <= fetch_row_reg * fetch_row_a_reg[ROW_A_LOW_W-1:0];
+    row_high_reg <= fetch_row_reg * fetch_row_a_reg[ROW_A_USED_W-1:ROW_A_LOW_W];
+    col_low_reg <= fetch_column_reg * fetch_col_a_reg[COL_A_LOW_W-1:0];
+    col_high_reg <= column_signed * col_a_high;
   end
 
-  // Add the origin, the column term and the rounding half
+  // Line up the origin, both products and the rounding half
   wire [TX_W-1:0] origin_wide = {
     {(TX_W - `ILL_PWB_ROW_A_W - ORIGIN_SHIFT) {product_origin_reg[`ILL_PWB_ROW_A_W-1]}},
     product_origin_reg,
     {ORIGIN_SHIFT{1'b0}}
   };
-  wire [TX_W-1:0] col_wide = {
-    {(TX_W - COL_PRODUCT_W) {col_product_reg[COL_PRODUCT_W-1]}}, col_product_reg
+  wire [TX_W-1:0] row_low_wide = {{(TX_W - ROW_PART_W) {1'b0}}, row_low_reg};
+  wire [TX_W-1:0] row_high_wide = {
+    {(TX_W - ROW_PART_W - ROW_A_LOW_W) {1'b0}}, row_high_reg, {ROW_A_LOW_W{1'b0}}
+  };
+  wire [TX_W-1:0] col_low_wide = {{(TX_W - COL_LOW_W) {1'b0}}, col_low_reg};
+  wire [TX_W-1:0] col_high_wide = {
+    {(TX_W - COL_HIGH_W - COL_A_LOW_W) {col_high_reg[COL_HIGH_W-1]}},
+    col_high_reg,
+    {COL_A_LOW_W{1'b0}}
   };
   wire [TX_W-1:0] rounding = (product_kind_reg == KIND_EMIT) ? {TX_W{1'b0}} : TX_HALF;
+  wire [TERMS*TX_W-1:0] terms = {
+    rounding, col_high_wide, col_low_wide, row_high_wide, row_low_wide, origin_wide
+  };
+
+  // Add the low halves of the terms and keep their high halves. The whole
+  // sum in one stage missed the clock.
+  reg [TX_LOW_W+TX_CARRY_W-1:0] tx_low_sum;
+  reg [TERMS*TX_HIGH_W-1:0] tx_high_terms;
+  integer term;
+
+  always @(*) begin
+    tx_low_sum = {(TX_LOW_W + TX_CARRY_W) {1'b0}};
+    for (term = 0; term < TERMS; term = term + 1) begin
+      tx_low_sum = tx_low_sum + {{TX_CARRY_W{1'b0}}, terms[term*TX_W+:TX_LOW_W]};
+      tx_high_terms[term*TX_HIGH_W+:TX_HIGH_W] = terms[term*TX_W+TX_LOW_W+:TX_HIGH_W];
+    end
+  end
 
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
@@ -413,13 +455,22 @@ module ill_pwb_seq_plan (
   end
 
   always @(posedge aclk) begin
-    base_kind_reg <= product_kind_reg;
+    base_kind_reg  <= product_kind_reg;
     base_angle_reg <= product_angle_reg;
-    base_reg <= origin_wide + col_wide + rounding;
-    base_row_product_reg <= row_product_reg;
+    base_low_reg   <= tx_low_sum;
+    base_high_reg  <= tx_high_terms;
   end
 
-  // Add the row term
+  // Add the high halves and the carry of the low half
+  reg [TX_HIGH_W-1:0] tx_high_sum;
+
+  always @(*) begin
+    tx_high_sum = {{(TX_HIGH_W - TX_CARRY_W) {1'b0}}, base_low_reg[TX_LOW_W+:TX_CARRY_W]};
+    for (term = 0; term < TERMS; term = term + 1) begin
+      tx_high_sum = tx_high_sum + base_high_reg[term*TX_HIGH_W+:TX_HIGH_W];
+    end
+  end
+
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
       tx_valid_reg <= 1'b0;
@@ -431,7 +482,7 @@ module ill_pwb_seq_plan (
   always @(posedge aclk) begin
     tx_kind_reg <= base_kind_reg;
     tx_angle_reg <= base_angle_reg;
-    tx_reg <= base_reg + {{(TX_W - ROW_PRODUCT_W) {1'b0}}, base_row_product_reg};
+    tx_reg <= {tx_high_sum, base_low_reg[TX_LOW_W-1:0]};
   end
 
   // Round to T/64 and use the slot
