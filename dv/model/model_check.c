@@ -24,6 +24,10 @@
 #define DEFAULT_MEAN_WINDOW 64
 #define MEAN_WINDOWS 5
 #define MISSES_SHOWN 5
+#define SPECKLE_LAGS 32
+#define SIZED_AXIAL_CELLS 8
+#define SIZED_LATERAL_CELLS 4
+#define SIZED_COARSE_DLOG 2
 
 static const int mean_windows[MEAN_WINDOWS] = {16, 32, 64, 128, 256};
 
@@ -282,16 +286,129 @@ static void accuracy(int bmode) {
   target_line("ncc_error_full", bmode, fu->worst_ncc, 7, 1, ACCURACY_NCC_TARGET, "");
 }
 
+/* Motion cases of the tracking measurement */
+static const struct {
+  uint64_t seed;
+  double tz, tx;
+} tracking_cases[] = {{21, 40.0, 3.0}, {22, -40.0, -3.0}, {23, 40.0, -3.0}, {24, -40.0, 3.0},
+                      {25, 23.7, 1.4}, {26, -11.2, -2.6}, {27, 0.0, 0.0}};
+enum { TRACKING_CASES = sizeof(tracking_cases) / sizeof(tracking_cases[0]) };
+
+/* Autocorrelation sums of the envelope, axial at 0 and lateral at 1 */
+typedef struct {
+  double product[2][SPECKLE_LAGS + 1];
+  double count[2][SPECKLE_LAGS + 1];
+} autocorrelation_t;
+
+/* Add one frame's envelope, less its mean, to the sums */
+static void add_autocorrelation(uint64_t base, int stride, int samples, int lines,
+                                autocorrelation_t *sums) {
+  size_t size = (size_t)samples * (size_t)lines;
+  uint8_t *bytes = (uint8_t *)malloc((size_t)samples);
+  double *frame = (double *)malloc(size * sizeof(double));
+  double mean = 0.0;
+  for (int x = 0; x < lines; x++) {
+    ste_mem_read_bytes(base + (uint64_t)x * (uint64_t)stride, bytes, (size_t)samples);
+    for (int z = 0; z < samples; z++) {
+      frame[(size_t)x * samples + z] = bytes[z];
+      mean += bytes[z];
+    }
+  }
+  mean /= (double)size;
+  for (size_t i = 0; i < size; i++) {
+    frame[i] -= mean;
+  }
+  for (int k = 0; k <= SPECKLE_LAGS; k++) {
+    for (int x = 0; x < lines; x++) {
+      const double *line = frame + (size_t)x * samples;
+      for (int z = 0; z + k < samples; z++) {
+        sums->product[0][k] += line[z] * line[z + k];
+      }
+      sums->count[0][k] += samples > k ? samples - k : 0;
+      if (x + k < lines) {
+        const double *other = line + (size_t)k * samples;
+        for (int z = 0; z < samples; z++) {
+          sums->product[1][k] += line[z] * other[z];
+        }
+        sums->count[1][k] += samples;
+      }
+    }
+  }
+  free(frame);
+  free(bytes);
+}
+
+/* Correlation coefficient at lag k */
+static double coefficient(const autocorrelation_t *sums, int axis, int k) {
+  return sums->product[axis][k] / sums->count[axis][k] /
+         (sums->product[axis][0] / sums->count[axis][0]);
+}
+
+/* Full width at half maximum, from the first lag whose coefficient falls to one half */
+static double half_maximum_width(const autocorrelation_t *sums, int axis) {
+  double previous = 1.0;
+  for (int k = 1; k <= SPECKLE_LAGS; k++) {
+    double r = coefficient(sums, axis, k);
+    if (r <= 0.5) {
+      return 2.0 * (k - 1 + (previous - 0.5) / (previous - r));
+    }
+    previous = r;
+  }
+  return 2.0 * SPECKLE_LAGS;
+}
+
+/* Speckle cell of the tracking frames, in samples and lines */
+static void speckle_cell(int show, double *axial, double *lateral) {
+  ste_job_t job;
+  autocorrelation_t sums;
+  memset(&sums, 0, sizeof(sums));
+  reference_job(&job, 1);
+  for (int c = 0; c < TRACKING_CASES; c++) {
+    make_frames(&job, tracking_cases[c].seed, tracking_cases[c].tz, tracking_cases[c].tx,
+                TRACKING_STRAIN, TRACKING_SNR_DB);
+    add_autocorrelation(job.frame_a, (int)job.stride, job.samples, job.lines, &sums);
+    add_autocorrelation(job.frame_b, (int)job.stride, job.samples, job.lines, &sums);
+  }
+  *axial = half_maximum_width(&sums, 0);
+  *lateral = half_maximum_width(&sums, 1);
+  if (show) {
+    printf("speckle: bmode envelope of the %d tracking cases, frames A and B, strain %.3f, %.0f dB "
+           "SNR\n",
+           TRACKING_CASES, TRACKING_STRAIN, TRACKING_SNR_DB);
+    for (int axis = 0; axis < 2; axis++) {
+      printf("  %s autocorrelation by lag:", axis ? "lateral" : "axial");
+      for (int k = 0; k <= (axis ? 4 : 24); k += axis ? 1 : 4) {
+        printf(" %d %.3f%s", k, coefficient(&sums, axis, k), k < (axis ? 4 : 24) ? "," : "");
+      }
+      printf("\n");
+    }
+    printf("  full width at half maximum: %.2f samples axially, %.2f lines laterally\n", *axial,
+           *lateral);
+  }
+}
+
+/* Levels of the kernels sized to the speckle cell, by the rule of the verification plan */
+static void sized_levels(ste_job_t *job, double axial, double lateral) {
+  int decimation = 1 << SIZED_COARSE_DLOG;
+  int ka = (int)ceil(SIZED_AXIAL_CELLS * axial / decimation) * decimation;
+  int kl = (int)ceil(SIZED_LATERAL_CELLS * lateral);
+  kl += kl % 2 == 0;
+  job->level[0] = (ste_level_t){ka / decimation, kl, SIZED_COARSE_DLOG, 16, 4};
+  job->level[1] = (ste_level_t){ka, kl, 0, 4, 1};
+}
+
+/* Kernels of a job as text */
+static void kernel_text(const ste_job_t *job, char *text, size_t size) {
+  const ste_level_t *fine = &job->level[job->levels - 1];
+  const ste_level_t *coarse = &job->level[0];
+  snprintf(text, size, "fine kernel %d x %d, coarse %d x %d at D %d", fine->ka, fine->kl,
+           coarse->ka, coarse->kl, 1 << coarse->dlog);
+}
+
 /* Tracking against the known motion */
 static void tracking(int bmode) {
-  static const struct {
-    uint64_t seed;
-    double tz, tx;
-  } cases[] = {{21, 40.0, 3.0},  {22, -40.0, -3.0}, {23, 40.0, -3.0}, {24, -40.0, 3.0},
-               {25, 23.7, 1.4},  {26, -11.2, -2.6}, {27, 0.0, 0.0}};
-  enum { CASES = sizeof(cases) / sizeof(cases[0]) };
   tally_t tally[MEAN_WINDOWS];
-  long case_hits[MEAN_WINDOWS][CASES];
+  long case_hits[MEAN_WINDOWS][TRACKING_CASES];
   int chosen = default_window_index(bmode);
   memset(tally, 0, sizeof(tally));
 
@@ -301,15 +418,17 @@ static void tracking(int bmode) {
   printf("tracking: %s build, %d x %d grid from (%d, %d) step (%d, %d), strain %.3f, %.0f dB SNR\n",
          build_name(bmode), job.nz, job.nx, job.z0, job.x0, job.dz, job.dx, TRACKING_STRAIN,
          TRACKING_SNR_DB);
-  for (int c = 0; c < CASES; c++) {
-    make_frames(&job, cases[c].seed, cases[c].tz, cases[c].tx, TRACKING_STRAIN, TRACKING_SNR_DB);
+  for (int c = 0; c < TRACKING_CASES; c++) {
+    make_frames(&job, tracking_cases[c].seed, tracking_cases[c].tz, tracking_cases[c].tx,
+                TRACKING_STRAIN, TRACKING_SNR_DB);
     for (int i = 0; i < window_count(bmode); i++) {
       job.mean_window = window_at(bmode, i);
       int count = run_job(&job, NULL);
-      case_hits[i][c] = add_tracking(&job, count, cases[c].tz, cases[c].tx, i == chosen, &tally[i]);
+      case_hits[i][c] = add_tracking(&job, count, tracking_cases[c].tz, tracking_cases[c].tx,
+                                     i == chosen, &tally[i]);
       if (i == chosen) {
-        printf("  case %d: motion (%.1f, %.1f), %ld of %d within one sample\n", c, cases[c].tz,
-               cases[c].tx, case_hits[i][c], count);
+        printf("  case %d: motion (%.1f, %.1f), %ld of %d within one sample\n", c,
+               tracking_cases[c].tz, tracking_cases[c].tx, case_hits[i][c], count);
       }
     }
   }
@@ -320,7 +439,7 @@ static void tracking(int bmode) {
            "%.4f points, hits by case",
            window_at(bmode, i), hit_fraction(&tally[i]), tally[i].kernels - tally[i].hits,
            tally[i].kernels, strain_error_points(&tally[i]));
-    for (int c = 0; c < CASES; c++) {
+    for (int c = 0; c < TRACKING_CASES; c++) {
       printf(" %ld", case_hits[i][c]);
     }
     printf("\n");
@@ -745,6 +864,16 @@ int main(int argc, char **argv) {
       tracking(bmode);
     }
   }
+  if (strcmp(mode, "speckle") == 0) {
+    ste_job_t job;
+    double axial, lateral;
+    char kernel[96];
+    reference_job(&job, 1);
+    speckle_cell(1, &axial, &lateral);
+    sized_levels(&job, axial, lateral);
+    kernel_text(&job, kernel, sizeof(kernel));
+    printf("  kernels of %d by %d cells: %s\n", SIZED_AXIAL_CELLS, SIZED_LATERAL_CELLS, kernel);
+  }
   if (strcmp(mode, "selftest") == 0) {
     selftest(argc > 2 ? atoi(argv[2]) : 300, argc > 3 ? strtoull(argv[3], NULL, 0) : 1);
   }
@@ -759,9 +888,9 @@ int main(int argc, char **argv) {
     }
   }
   if (strcmp(mode, "all") && strcmp(mode, "accuracy") && strcmp(mode, "tracking") &&
-      strcmp(mode, "selftest") && strcmp(mode, "crosscheck")) {
-    fprintf(stderr, "usage: model_check [all | accuracy | tracking | selftest [JOBS [SEED]] | "
-                    "crosscheck DIRECTORY [SEED]]\n");
+      strcmp(mode, "speckle") && strcmp(mode, "selftest") && strcmp(mode, "crosscheck")) {
+    fprintf(stderr, "usage: model_check [all | accuracy | tracking | speckle | "
+                    "selftest [JOBS [SEED]] | crosscheck DIRECTORY [SEED]]\n");
     return 2;
   }
 
