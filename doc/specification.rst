@@ -200,4 +200,4 @@ For lateral lags l from l_lo to l_hi, and axial blocks b from 0 while ``a_lo + 1
 Abort
 ~~~~~
 
-On the first error the DMA reports it with ``ILL_ERR_*`` and stops issuing. From then on it accepts and drops every read beat and every record, and it sends the owed write beats as the interface document describes. The sequencer stops issuing descriptors and waits for the DMA to report ``dma_quiet`` (nothing presented, outstanding or owed). It then asserts ``job_flush`` for one cycle, which returns every unit, the DMA included, to idle with its queues and buffers empty, and reports the abort to the registers.
+On the first error the DMA reports it with ``ILL_ERR_*`` and stops issuing. A read error and a write error taken in the same cycle are reported as the read error. From then on it accepts and drops every read beat and every record, and it sends the owed write beats as the interface document describes. The sequencer stops issuing descriptors and waits for the DMA to report ``dma_quiet`` (nothing presented, outstanding or owed). It then asserts ``job_flush`` for one cycle, which returns every unit, the DMA included, to idle with its queues and buffers empty, and reports the abort to the registers.
