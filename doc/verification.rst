@@ -46,6 +46,8 @@ Tests
      - Read and write errors in mid-job, with write traffic in flight, and memory compared with the model at the error and after it
    * - ``read_error_beat``, ``error_response_kinds``, ``error_requests_pending``
      - Errors on a middle, last or line-crossing read beat, EXOKAY, a second error code on every later response, and errors taken while an address waits for its ready
+   * - ``errors_same_cycle``
+     - A read error and a write error with different codes taken in the same cycle, reported as the read error, with no write after it, the queue halted and the next job run after ``RESUME``
    * - ``dma_alignment_pages``, ``stall_channels_long``
      - Frame bases and line starts at every legal offset in a beat, address carries past bit 32, records ending at and past a 4 KB page, and every channel held for thousands of cycles, with write data ahead of its address
    * - ``reset_traffic``, ``random_start``

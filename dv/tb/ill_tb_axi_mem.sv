@@ -107,6 +107,14 @@ module ill_tb_axi_mem
   bit error_b_after_read = 1'b0;
   longint error_b_wait_since = 0;
 
+  // A failing write response waits for the next read beat, which then fails with error_pair_read_resp, and both
+  // are given in one cycle. They go once the read channel has been idle two cycles with rready high, because the
+  // master's rready then stays high for one more cycle.
+  bit error_pair = 1'b0;
+  logic [1:0] error_pair_read_resp = RESP_SLVERR;
+  longint error_pair_since = 0;
+  int r_idle_cycles = 0;
+
   // A failing read beat waits until a read address of the master waits for ready, and a failing write response
   // until a write address does. The tests hold the address channel to make this happen.
   bit error_waits_for_request = 1'b0;
@@ -131,6 +139,9 @@ module ill_tb_axi_mem
   longint aw_wait_since = 0;
   bit read_part_returned = 1'b0;
   int responses_waiting = 0;
+  longint errors_met_cycle = 0;
+  longint unsigned errors_met_read_addr = 0;
+  longint unsigned errors_met_write_addr = 0;
 
   // Channel tracking
   bit ar_waiting = 1'b0;
@@ -310,6 +321,10 @@ module ill_tb_axi_mem
     bit read_error_held;
     bit part_sent;
     bit response_go;
+    bit pair_wait;
+    bit pair_go;
+    bit read_error_taken;
+    longint unsigned read_error_addr;
 
     ctrl.cycle++;
     if (aresetn !== 1'b1) begin
@@ -321,8 +336,11 @@ module ill_tb_axi_mem
       end
 
       // Read responses taken
+      read_error_taken = m_axi_rvalid && m_axi_rready && (m_axi_rresp != RESP_OKAY);
+      r_idle_cycles = m_axi_rvalid ? 0 : r_idle_cycles + 1;
       if (m_axi_rvalid && m_axi_rready) begin
         ctrl.read_beats++;
+        read_error_addr = read_queue[0].addr;
         if ((m_axi_rresp != RESP_OKAY) && !ctrl.error_seen) begin
           error_beat_index = read_queue[0].beat;
           error_burst_beats = read_queue[0].len + 1;
@@ -344,6 +362,13 @@ module ill_tb_axi_mem
       // Write responses taken
       if (m_axi_bvalid && m_axi_bready) begin
         if (m_axi_bresp != RESP_OKAY) note_error(1'b1, m_axi_bresp, response_queue[0].addr);
+        if ((m_axi_bresp != RESP_OKAY) && read_error_taken && (errors_met_cycle == 0)) begin
+          errors_met_cycle = ctrl.cycle;
+          errors_met_read_addr = read_error_addr;
+          errors_met_write_addr = response_queue[0].addr;
+          $display("axi: cycle %0d: read error %b at %h and write error %b at %h taken in the same cycle", ctrl.cycle,
+                   m_axi_rresp, read_error_addr, m_axi_bresp, response_queue[0].addr);
+        end
         if ((m_axi_bresp != RESP_OKAY) && (ctrl.error_cycle == ctrl.cycle)) begin
           error_ar_pending = m_axi_arvalid && !m_axi_arready;
           error_aw_pending = m_axi_awvalid && !m_axi_awready;
@@ -523,8 +548,29 @@ module ill_tb_axi_mem
           read_error_held = 1'b0;
         end
       end
-      if (!r_present && read_turn && !hold_read_data && !read_error_held && (read_queue.size() > 0) &&
-          (read_queue[0].ready_cycle <= ctrl.cycle) && chance(ctrl.r_valid_percent)) begin
+
+      // Hold the read data and the failing write response until both can go in one cycle
+      pair_wait = error_pair && !ctrl.error_seen && !b_present && (response_queue.size() > 0) &&
+          (response_queue[0].resp != RESP_OKAY) && (response_queue[0].ready_cycle <= ctrl.cycle);
+      pair_go = 1'b0;
+      if (pair_wait) begin
+        if (error_pair_since == 0) error_pair_since = ctrl.cycle;
+        pair_go = !r_present && read_turn && !hold_read_data && !hold_write_responses && (read_queue.size() > 0) &&
+            (read_queue[0].ready_cycle <= ctrl.cycle) && (r_idle_cycles >= 2) && m_axi_rready;
+        if (pair_go) begin
+          error_pair = 1'b0;
+          $display("axi: cycle %0d: beat %0d of the read burst at %h fails with the write burst at %h",
+                   ctrl.cycle, read_queue[0].beat, read_queue[0].addr, response_queue[0].addr);
+        end else if (ctrl.cycle > error_pair_since + CASE_WAIT_CYCLES) begin
+          $display("axi: cycle %0d: no read beat could meet the write error in %0d cycles, write error given alone",
+                   ctrl.cycle, CASE_WAIT_CYCLES);
+          error_pair = 1'b0;
+          pair_wait = 1'b0;
+        end
+      end
+      if (!r_present && read_turn && !hold_read_data && !read_error_held && !(pair_wait && !pair_go) &&
+          (read_queue.size() > 0) && (read_queue[0].ready_cycle <= ctrl.cycle) &&
+          (pair_go || chance(ctrl.r_valid_percent))) begin
         // Fail a read burst that starts while a write burst is part-sent
         if (ctrl.error_read_on_open_write && (read_queue[0].beat == 0) && (write_queue.size() > 0) &&
             (write_queue[0].beat > 0)) begin
@@ -533,6 +579,7 @@ module ill_tb_axi_mem
         end
         read_burst = read_queue[0];
         if (read_burst.beat == read_burst.error_beat) read_burst.resp = ctrl.error_resp;
+        if (pair_go) read_burst.resp = error_pair_read_resp;
         if ((error_follow_resp != RESP_OKAY) && ctrl.error_seen && (ctrl.cycle > ctrl.error_cycle)) begin
           read_burst.resp = error_follow_resp;
           follow_read_errors++;
@@ -601,8 +648,9 @@ module ill_tb_axi_mem
       end
 
       // Next write response
+      if (pair_wait && !pair_go) response_go = 1'b0;
       if (!b_present && response_go && !hold_write_responses && (response_queue.size() > 0) &&
-          (response_queue[0].ready_cycle <= ctrl.cycle) && chance(ctrl.b_valid_percent)) begin
+          (response_queue[0].ready_cycle <= ctrl.cycle) && (pair_go || chance(ctrl.b_valid_percent))) begin
         m_axi_bresp <= response_queue[0].resp;
         if ((error_follow_resp != RESP_OKAY) && ctrl.error_seen && (ctrl.cycle > ctrl.error_cycle)) begin
           m_axi_bresp <= error_follow_resp;

@@ -24,6 +24,11 @@
       tb.u_mem.error_burst_beats = 0;
       tb.u_mem.follow_read_errors = 0;
       tb.u_mem.follow_write_errors = 0;
+      tb.u_mem.error_pair = 1'b0;
+      tb.u_mem.error_pair_since = 0;
+      tb.u_mem.errors_met_cycle = 0;
+      tb.u_mem.errors_met_read_addr = 0;
+      tb.u_mem.errors_met_write_addr = 0;
       mem.hold_reads = 1'b0;
     endfunction
 
@@ -617,6 +622,156 @@
       follow_up_job();
     endtask
 
+    // ------------------------------------------------------------------
+    // A read error and a write error taken in the same cycle
+
+    bit pins_watch_on;
+    longint pins_read_error_cycle;
+    longint pins_write_error_cycle;
+
+    // Note the cycle of the first failing read beat and write response that the master takes
+    task watch_error_pins();
+      pins_read_error_cycle = 0;
+      pins_write_error_cycle = 0;
+      while (pins_watch_on) begin
+        @(negedge sys.aclk);
+        if ((pins_read_error_cycle == 0) && tb.m_axi_rvalid && tb.m_axi_rready &&
+            (tb.m_axi_rresp != RESP_OKAY)) begin
+          pins_read_error_cycle = sys.cycle;
+        end
+        if ((pins_write_error_cycle == 0) && tb.m_axi_bvalid && tb.m_axi_bready &&
+            (tb.m_axi_bresp != RESP_OKAY)) begin
+          pins_write_error_cycle = sys.cycle;
+        end
+      end
+    endtask
+
+    task errors_same_cycle_case(input int write_burst);
+      job_t job;
+      job_ctx failing;
+      job_ctx queued;
+      job_ctx batch[$];
+      logic [1:0] read_code;
+      logic [1:0] write_code;
+      logic [31:0] completion;
+      logic [31:0] err_lo;
+      logic [31:0] err_hi;
+      logic [31:0] data;
+      logic [31:0] irq_status;
+      int read_bursts;
+      int write_bursts;
+      int strobe_beats;
+      int zero_beats;
+
+      // Arm the memory with a different code on each channel
+      set_stage($sformatf("read and write errors in one cycle, write burst %0d", write_burst), 0);
+      clear_dma_knobs();
+      job = dma_error_shape();
+      mem.random_traffic(1);
+      mem.b_delay_min = 10;
+      mem.b_delay_max = 40;
+      mem.arm_errors();
+      read_code = error_code();
+      write_code = (read_code == RESP_SLVERR) ? RESP_DECERR : RESP_SLVERR;
+      mem.error_resp = write_code;
+      mem.error_write_burst = write_burst;
+      tb.u_mem.error_pair_read_resp = read_code;
+      tb.u_mem.error_pair = 1'b1;
+      mem.watch_lo = job.result;
+      mem.watch_hi = job.result + 8 * longint'(job.nz * job.nx);
+      $display("%s: record burst %0d answers %s, and the read beat given in its cycle %s", test_name, write_burst,
+               resp_name(write_code), resp_name(read_code));
+
+      // The failing job and one queued behind it
+      failing = new_job(job);
+      failing.expect_abort = 1'b1;
+      submit_ok(failing);
+      job.tag = next_tag++;
+      place_result(job);
+      queued = new_job(job);
+      submit_ok(queued);
+      pins_watch_on = 1'b1;
+      fork
+        watch_error_pins();
+      join_none
+      wait_jobs(budget(job));
+      pins_watch_on = 1'b0;
+      mem.disarm_errors();
+      tb.u_mem.error_pair = 1'b0;
+
+      // Both errors met in one cycle, at the pins and in the memory
+      $display("  at the pins the read error came in cycle %0d and the write error in cycle %0d", pins_read_error_cycle,
+               pins_write_error_cycle);
+      check(mem.error_seen, "case not reached: the master took no error response");
+      if (!mem.error_seen) return;
+      check((pins_read_error_cycle != 0) && (pins_read_error_cycle == pins_write_error_cycle),
+            $sformatf("case not reached: read error in cycle %0d, write error in cycle %0d", pins_read_error_cycle,
+                      pins_write_error_cycle));
+      check((tb.u_mem.errors_met_cycle != 0) && (tb.u_mem.errors_met_cycle == mem.error_cycle),
+            "case not reached: the first error the memory gave was not a read and a write error in one cycle");
+      if (tb.u_mem.errors_met_cycle != 0) $display("  case reached: a read error and a write error in one cycle");
+
+      // The completion reports the read error
+      check(failing.aborted, "job with a read and a write error did not abort");
+      reg_read(`ILL_REG_COMPLETION, completion);
+      reg_read(`ILL_REG_ERR_ADDR_LO, err_lo);
+      reg_read(`ILL_REG_ERR_ADDR_HI, err_hi);
+      $display("  COMPLETION outcome %0d, %s on a %s, ERR_ADDR %h, read burst at %h, write burst at %h",
+               completion[17:16], resp_name(completion[19:18]), completion[20] ? "write" : "read",
+               {err_hi[7:0], err_lo}, tb.u_mem.errors_met_read_addr, tb.u_mem.errors_met_write_addr);
+      check(completion[15:0] == 16'(failing.job.tag), $sformatf("COMPLETION tag %0d, expected %0d", completion[15:0],
+                                                              failing.job.tag));
+      check(completion[17:16] == `ILL_OUTCOME_ABORTED, $sformatf("COMPLETION outcome %0d, expected 2",
+                                                               completion[17:16]));
+      check(completion[19:18] == read_code, $sformatf("COMPLETION response %s, the read error's is %s",
+                                                      resp_name(completion[19:18]), resp_name(read_code)));
+      check(completion[20] == 1'b0, "COMPLETION reports the write direction, not the read error's");
+      check({err_hi[7:0], err_lo} == 40'(tb.u_mem.errors_met_read_addr),
+            $sformatf("ERR_ADDR %h, the failing read burst is at %h", {err_hi[7:0], err_lo},
+                      tb.u_mem.errors_met_read_addr));
+
+      // Nothing written after the error
+      strobe_beats = 0;
+      zero_beats = 0;
+      for (int i = mem.error_log_index; i < mem.write_log.size(); i++) begin
+        if (mem.write_log[i].presented > mem.error_cycle) begin
+          if (mem.write_log[i].strb != 16'd0) strobe_beats++;
+          else zero_beats++;
+        end
+      end
+      $display("  %0d write beats presented after the error, all with no strobe", zero_beats);
+      check(strobe_beats == 0, $sformatf("%0d write beats presented after the error carry strobes", strobe_beats));
+
+      // The queue halts with the next job waiting, and no traffic starts
+      reg_read(`ILL_REG_STATUS, data);
+      check(data[1] == 1'b1, "STATUS not halted after the abort");
+      check(data[0] == 1'b0, "STATUS busy while halted");
+      check(data[7:4] == 1, $sformatf("STATUS queue %0d while halted, expected 1", data[7:4]));
+      reg_read(`ILL_REG_IRQ_STATUS, irq_status);
+      irq_seen |= irq_status;
+      check(irq_seen[1], "abort cause not set after COMPLETION showed the abort");
+      if (irq_status[3:0] != 0) reg_write(`ILL_REG_IRQ_STATUS, irq_status);
+      read_bursts = mem.read_bursts;
+      write_bursts = mem.write_bursts;
+      wait_cycles(2000);
+      check((mem.read_bursts == read_bursts) && (mem.write_bursts == write_bursts), "bursts issued while halted");
+
+      // RESUME runs the queued job
+      clear_dma_knobs();
+      mem.arm_errors();
+      reg_write(`ILL_REG_CTRL, 32'h1);
+      reg_read(`ILL_REG_STATUS, data);
+      check(data[1] == 1'b0, "RESUME left the halt set");
+      batch.push_back(queued);
+      wait_all(batch);
+      check(queued.done, "the job queued behind the abort did not complete after RESUME");
+    endtask
+
+    task test_errors_same_cycle();
+      errors_same_cycle_case(1);
+      errors_same_cycle_case(pick(2, 5));
+    endtask
+
     task run_dma_test(output bit found);
       found = 1'b1;
       case (test_name)
@@ -625,6 +780,7 @@
         "dma_alignment_pages": test_dma_alignment_pages();
         "stall_channels_long": test_stall_channels_long();
         "error_requests_pending": test_error_requests_pending();
+        "errors_same_cycle": test_errors_same_cycle();
         default: found = 1'b0;
       endcase
     endtask
