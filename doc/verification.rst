@@ -64,6 +64,8 @@ Tests
      - The mean window's entry rule (any M on the rf build) and the ``VERSION`` register
    * - ``reference_job``, ``accuracy_rtl``, ``tracking_rtl``
      - The three targets measured on the engine
+   * - ``tracking_rtl_sized``
+     - The bmode tracking of ``tracking_rtl`` with kernels sized to the envelope's speckle
 
 Most tests also run on the bmode build (lines with ``define=ILL_TB_BMODE``).
 
@@ -142,6 +144,12 @@ where BUILD is ``rf`` or ``bmode``, OP is ``<=`` or ``>=``, VERDICT is ``PASS`` 
    * - ``strain_error_points``
      - at most 0.1
      - ``tracking_rtl``, ``model_check``
+   * - ``hit_fraction_sized``
+     - at least 0.97
+     - ``tracking_rtl_sized``, ``model_check`` (bmode)
+   * - ``strain_error_points_sized``
+     - at most 0.1
+     - ``tracking_rtl_sized``, ``model_check`` (bmode)
 
 ``scripts/run_tests.py`` collects the target lines of every test log, with the test name and seed as their source (``accuracy_rtl:51``), and of the model check (``model_check``). A MISS fails ``make test`` unless ``dv/tb/known_targets.list`` lists its figure, build and source with the reason and the measured figure, in which case it is reported as a known miss and must also stand in the known issues of the README. A listed entry that passes is reported so that it can be taken off the list. A run fails when a line that begins with ``target:`` does not parse or its verdict does not follow from its value, and when a source ran but did not print a listed figure or one of the figures its test must print. ``make test`` ends with a table of every target figure of both builds.
 
@@ -155,6 +163,26 @@ The speckle cell is the full width at half maximum of the envelope's autocorrela
 The finest level's kernel spans 8 cells axially and 4 cells laterally. Its axial length is rounded up to a multiple of the coarse level's decimation, and its width is rounded up to an odd number of lines so that the kernel is centred on its line. The coarse level keeps its decimation of 4 and spans the same number of cells, so its kernel covers the same full-rate samples and the same lines as the fine kernel. The searches stay as they are, 16 level samples and 4 lines either way at the coarse level and 4 samples and 1 line at the fine level, because they already cover the largest motion. The mean window stays 64 samples.
 
 Eight by four cells give about 32 independent samples of the speckle in each kernel, which meets the common rule of thumb of about 30 samples for a stable estimate. The standard error of a correlation coefficient estimated from n independent samples is about (1 - r^2) / sqrt(n), so at a peak correlation r of 0.9 it is about 0.034 for 32 cells, against about 0.085 for 5 cells. The axial span takes the larger share because a kernel holds at most 15 lines, and the lateral grid must leave room for the motion on a 128-line frame. Eight cells axially also keep the shear of 2% compression across the kernel to about 0.16 of a cell, so the strain itself decorrelates the kernel little, and they stay within the 256-sample kernel limit.
+
+``model_check speckle`` prints the measurement and the kernels it gives, and ``model_check all`` makes the same measurement before its sized tracking job. On the frames of the seven tracking cases, frames A and B, the cell and the kernels are as follows, measured by ``make test`` (model check).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Axial
+     - Lateral
+   * - Speckle cell, full width at half maximum
+     - 18.05 samples
+     - 1.80 lines
+   * - Fine kernel, 8 by 4 cells at D = 1
+     - 148 samples
+     - 9 lines
+   * - Coarse kernel at D = 4
+     - 37 level samples
+     - 9 lines
+
+``tracking_rtl_sized`` runs the six motions, seeds and SNR of ``tracking_rtl`` with these kernels and prints ``hit_fraction_sized`` and ``strain_error_points_sized``. The model check prints the same two figures for its seven cases beside the figures of the 64 by 5 kernels. Both pairs are judged against the same targets.
 
 Peak unit rate
 --------------

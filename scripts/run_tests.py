@@ -38,7 +38,7 @@ GROUPS = [("throughput", ["job_cycles", "array_busy_percent"]),
           ("beamformer accuracy", ["pwb_accuracy_db"]),
           ("beamformer point targets", ["pwb_point_pixel", "pwb_point_db"])]
 FIGURES = [figure for _, figures in GROUPS for figure in figures]
-SUFFIXES = ["", "_inset", "_full"]
+SUFFIXES = ["", "_inset", "_full", "_sized"]
 BUILD_NAMES = ["rf", "bmode", "pwb"]
 BEAMFORMER_TOP = "tb_pwb"
 # Beamformer figures carry their case after the name, as in pwb_accuracy_db_1angle_p4
@@ -52,8 +52,11 @@ ACCURACY_FIGURES = [figure + suffix for suffix in ("_inset", "_full")
 TEST_FIGURES = {"reference_job": ["job_cycles", "array_busy_percent"],
                 "accuracy_rtl": ACCURACY_FIGURES,
                 "tracking_rtl": ["hit_fraction", "strain_error_points"],
+                "tracking_rtl_sized": ["hit_fraction_sized", "strain_error_points_sized"],
                 "pwb_reference_job": ["pwb_job_cycles", "pwb_busy_percent"]}
 MODEL_FIGURES = ACCURACY_FIGURES + ["hit_fraction", "strain_error_points"]
+# Tracking with kernels sized to the envelope's speckle, measured on the bmode build only
+MODEL_SIZED_FIGURES = ["hit_fraction_sized", "strain_error_points_sized"]
 POINT_CASES = [f"{name}_{index}" for name in ("unsteered", "steered") for index in range(12)]
 PWB_MODEL_FIGURES = ([f"pwb_accuracy_db_{angles}angle_p{period}" for angles in (1, 5) for period in (4, 8)] +
                      [f"{figure}_{case}" for case in POINT_CASES for figure in ("pwb_point_pixel", "pwb_point_db")])
@@ -459,6 +462,7 @@ def main():
         targets += found
         problems += bad
         expected += [(figure, build, "model_check") for build in ("rf", "bmode") for figure in MODEL_FIGURES]
+        expected += [(figure, "bmode", "model_check") for figure in MODEL_SIZED_FIGURES]
         sources_ran.add("pwb_model_check")
         found, bad = parse_targets(pwb_output, "pwb_model_check", "pwb")
         targets += found

@@ -397,6 +397,27 @@ static void sized_levels(ste_job_t *job, double axial, double lateral) {
   job->level[1] = (ste_level_t){ka, kl, 0, 4, 1};
 }
 
+/* Hit fraction and strain error of one tracking tally */
+static void tracking_targets(int bmode, const char *suffix, const tally_t *t, const char *kernel) {
+  char figure[64], note[128];
+  snprintf(note, sizeof(note), "%ld misses of %ld", t->kernels - t->hits, t->kernels);
+  if (bmode) {
+    snprintf(note, sizeof(note), "%ld misses of %ld, mean window %d, %s", t->kernels - t->hits,
+             t->kernels, DEFAULT_MEAN_WINDOW, kernel);
+  }
+  snprintf(figure, sizeof(figure), "hit_fraction%s", suffix);
+  target_line(figure, bmode, hit_fraction(t), 4, 0, TRACKING_HIT_TARGET, note);
+  snprintf(note, sizeof(note), "mean strain %.6f over %ld kernels, truth %.3f",
+           t->strain_count ? t->strain_sum / t->strain_count : 0.0, t->strain_count,
+           TRACKING_STRAIN);
+  if (t->strain_count == 0) {
+    printf("  no kernel passed the strain mask\n");
+    inconsistencies++;
+  }
+  snprintf(figure, sizeof(figure), "strain_error_points%s", suffix);
+  target_line(figure, bmode, strain_error_points(t), 4, 1, 100.0 * TRACKING_STRAIN_TARGET, note);
+}
+
 /* Kernels of a job as text */
 static void kernel_text(const ste_job_t *job, char *text, size_t size) {
   const ste_level_t *fine = &job->level[job->levels - 1];
@@ -407,14 +428,31 @@ static void kernel_text(const ste_job_t *job, char *text, size_t size) {
 
 /* Tracking against the known motion */
 static void tracking(int bmode) {
-  tally_t tally[MEAN_WINDOWS];
+  tally_t tally[MEAN_WINDOWS], sized_tally;
   long case_hits[MEAN_WINDOWS][TRACKING_CASES];
   int chosen = default_window_index(bmode);
   memset(tally, 0, sizeof(tally));
+  memset(&sized_tally, 0, sizeof(sized_tally));
 
-  ste_job_t job;
+  ste_job_t job, sized;
+  char kernel[96], sized_kernel[96];
   reference_job(&job, bmode);
   inset_grid(&job);
+  kernel_text(&job, kernel, sizeof(kernel));
+
+  /* Kernels sized to the measured speckle cell */
+  if (bmode) {
+    double axial, lateral;
+    speckle_cell(1, &axial, &lateral);
+    sized = job;
+    sized_levels(&sized, axial, lateral);
+    inset_grid(&sized);
+    sized.mean_window = DEFAULT_MEAN_WINDOW;
+    kernel_text(&sized, sized_kernel, sizeof(sized_kernel));
+    printf("  kernels of %d by %d cells: %s, grid %d x %d from (%d, %d) step (%d, %d)\n",
+           SIZED_AXIAL_CELLS, SIZED_LATERAL_CELLS, sized_kernel, sized.nz, sized.nx, sized.z0,
+           sized.x0, sized.dz, sized.dx);
+  }
   printf("tracking: %s build, %d x %d grid from (%d, %d) step (%d, %d), strain %.3f, %.0f dB SNR\n",
          build_name(bmode), job.nz, job.nx, job.z0, job.x0, job.dz, job.dx, TRACKING_STRAIN,
          TRACKING_SNR_DB);
@@ -431,6 +469,13 @@ static void tracking(int bmode) {
                tracking_cases[c].tz, tracking_cases[c].tx, case_hits[i][c], count);
       }
     }
+    if (bmode) {
+      int count = run_job(&sized, NULL);
+      long hits = add_tracking(&sized, count, tracking_cases[c].tz, tracking_cases[c].tx, 1,
+                               &sized_tally);
+      printf("  case %d: motion (%.1f, %.1f), %ld of %d within one sample with the sized kernels\n",
+             c, tracking_cases[c].tz, tracking_cases[c].tx, hits, count);
+    }
   }
 
   /* Sweep of the mean window */
@@ -445,23 +490,10 @@ static void tracking(int bmode) {
     printf("\n");
   }
 
-  const tally_t *t = &tally[chosen];
-  char note[96];
-  snprintf(note, sizeof(note), "%ld misses of %ld", t->kernels - t->hits, t->kernels);
+  tracking_targets(bmode, "", &tally[chosen], kernel);
   if (bmode) {
-    snprintf(note, sizeof(note), "%ld misses of %ld, mean window %d", t->kernels - t->hits,
-             t->kernels, DEFAULT_MEAN_WINDOW);
+    tracking_targets(bmode, "_sized", &sized_tally, sized_kernel);
   }
-  target_line("hit_fraction", bmode, hit_fraction(t), 4, 0, TRACKING_HIT_TARGET, note);
-  snprintf(note, sizeof(note), "mean strain %.6f over %ld kernels, truth %.3f",
-           t->strain_count ? t->strain_sum / t->strain_count : 0.0, t->strain_count,
-           TRACKING_STRAIN);
-  if (t->strain_count == 0) {
-    printf("  no kernel passed the strain mask\n");
-    inconsistencies++;
-  }
-  target_line("strain_error_points", bmode, strain_error_points(t), 4, 1,
-              100.0 * TRACKING_STRAIN_TARGET, note);
 }
 
 /* Invariants on one kernel */

@@ -2173,7 +2173,8 @@ package ill_tb_env_pkg;
         "random_multilevel": test_random_jobs(2, LEVELS_MAX, 6);
         "reference_job": test_reference_job();
         "accuracy_rtl": test_accuracy_rtl();
-        "tracking_rtl": test_tracking_rtl();
+        "tracking_rtl": test_tracking_rtl(1'b0);
+        "tracking_rtl_sized": test_tracking_rtl(1'b1);
         "shared_queue": test_shared_queue();
         "strain_windows": test_strain_windows();
         default: begin

@@ -214,8 +214,9 @@
       end
     endtask
 
-    // One motion case, chosen by +MOTION, with 2% compression at 20 dB SNR
-    task test_tracking_rtl();
+    // One motion case, chosen by +MOTION, with 2% compression at 20 dB SNR, on the reference levels or on
+    // kernels sized to the envelope's speckle
+    task test_tracking_rtl(input bit sized);
       int motion_a[6] = '{40 * 256, -40 * 256, 40 * 256, -40 * 256, 6067, -2867};
       int motion_l[6] = '{3 * 256, -3 * 256, -3 * 256, 3 * 256, 358, -666};
       int strain_ppm;
@@ -239,6 +240,7 @@
 
       if (!$value$plusargs("MOTION=%d", motion)) motion = 0;
       if ((motion < 0) || (motion > 5)) $fatal(1, "%s: no motion case %0d", test_name, motion);
+      if (sized && !BMODE) $fatal(1, "%s: the sized kernels are for envelope data, on the bmode build", test_name);
       strain_ppm = -20000;
       strain = real'(strain_ppm) * 1.0e-6;
       tz = real'(motion_a[motion]) / 256.0;
@@ -246,6 +248,11 @@
 
       // Place the grid by the largest motion of the target, 40 samples and 3 lines with 2% strain
       job = reference_geometry();
+      if (sized) begin
+        // The rule's 8 by 4 cells of the 18.05 sample by 1.80 line cell that model_check speckle measures
+        set_level(job, 0, 37, 9, 2, 16, 4);
+        set_level(job, 1, 148, 9, 0, 4, 1);
+      end
       z_ref = real'(job.samples) / 2.0;
       match_margins(job, 40.0 + 0.02 * z_ref, 3.0, margin_z, margin_x);
       job.z0 = margin_z;
@@ -302,8 +309,10 @@
       $display("%s: %0d of %0d kernels within one sample, %0d misses", test_name, hits, ctx.count, ctx.count - hits);
       $display("%s: mean strain %.6f over %0d unmasked kernels, truth %.6f", test_name, mean_strain, strain_count,
                strain);
-      target_line("hit_fraction", fraction, 1'b0, TARGET_HIT_FRACTION,
-                  $sformatf("of kernels within one sample and one line, motion (%.2f, %.2f)", tz, tx));
-      target_line("strain_error_points", error_points, 1'b1, TARGET_STRAIN_POINTS,
+      target_line(sized ? "hit_fraction_sized" : "hit_fraction", fraction, 1'b0, TARGET_HIT_FRACTION,
+                  $sformatf("of kernels within one sample and one line, motion (%.2f, %.2f)%s", tz, tx,
+                            sized ? $sformatf(", kernel %0d x %0d", job.ka[1], job.kl[1]) : ""));
+      target_line(sized ? "strain_error_points_sized" : "strain_error_points", error_points, 1'b1,
+                  TARGET_STRAIN_POINTS,
                   $sformatf("percentage points of mean strain from truth, motion (%.2f, %.2f)", tz, tx));
     endtask
