@@ -81,8 +81,10 @@ Each figure names the make target that measured it. Targets are the requirements
 | Displacement RMS, full grid, engine | (printed beside) | 0.00113 axial, 0.00377 lateral | 0.00156 axial, 0.00396 lateral | `make test` (`accuracy_rtl`) |
 | Displacement RMS, model check, inset and full grid | at most 0.02 sample | 0.00114 and 0.00113 axial, 0.00113 and 0.00110 lateral | 0.00226 and 0.06075 (MISS, full grid) axial, 0.00112 and 0.00787 lateral | `make test` (model check) |
 | Peak NCC error against the double path | at most 2^-10 | 1.5e-5 engine and model | 1.5e-5 engine and model inset, 0.0649 model full grid (MISS) | `make test` (`accuracy_rtl`, model check) |
-| Kernels within one sample of truth | at least 97% | 100% in each of the six engine motions, 99.99% in the model check | 54.0% to 96.6% in the six engine motions, 84.99% in the model check (MISS) | `make test` (`tracking_rtl`, model check) |
+| Kernels within one sample of truth | at least 97% | 100% in each of the six engine motions, 99.99% in the model check | 54.0% to 96.6% in the six engine motions, 84.99% in the model check, with 64 by 5 kernels (MISS) | `make test` (`tracking_rtl`, model check) |
+| Kernels within one sample of truth, bmode kernels sized to the speckle (148 by 9, and 37 by 9 at D = 4) | at least 97% | | 99.75% to 99.89% in the four whole-line engine motions, 84.2% and 85.4% in the two with a fractional lateral shift, 95.54% in the model check (MISS) | `make test` (`tracking_rtl_sized`, model check) |
 | Mean strain error | at most 0.1 percentage point | 0.0002 to 0.0042 on the engine, 0.0000 in the model check | up to 0.036 on the engine, 0.0045 in the model check | `make test` (`tracking_rtl`, model check) |
+| Mean strain error, bmode kernels sized to the speckle | at most 0.1 percentage point | | up to 0.031 on the engine, 0.0042 in the model check | `make test` (`tracking_rtl_sized`, model check) |
 | Peak unit on near ties, cycles per lag | the specification's worst case, 3.1 on full groups | 2.97 on full groups, 17.6 with one lag a row (peak unit span), 0.25 with no near tie | 2.18 on 8-line rows, 15.0 with one lag a row (peak unit span), 0.25 with no near tie | `make test` (`near_ties`) |
 | Worst setup slack at 2.78 ns, slow corner, before layout | 0 or more | +17.8 ps (correlation array energy lanes), 0 failing endpoints | +9.7 ps (peak unit reciprocal square root), 0 failing endpoints | `make synth` |
 | Cells and area after synthesis | | 534,162 cells, 137,548 um2 (peak unit 174,508 cells, 26,417 um2) | 549,031 cells, 126,380 um2 (peak unit 174,939 cells, 26,396 um2) | `make synth` |
@@ -106,7 +108,7 @@ The array is synthesized and laid out at full size (16 lanes of 16 multipliers) 
 
 Each line gives the issue and its reason. Tests marked `# known:` in the test lists, and target misses listed in `dv/tb/known_targets.list`, run in `make test` and are reported without failing it.
 
-1. bmode tracking: on envelope data 54.0% to 96.6% of kernels land within one sample in the six engine motions of `tracking_rtl`, and 84.99% in the model check (target 97%). The motions with a fractional lateral shift (1.4 and -2.6 lines) track about 55%, and the others miss by about 3.5% with axial errors just over one sample. The envelope carries no carrier, so its axial speckle is about 24 samples long and a 64 by 5 kernel holds only a few independent speckle cells. A sub-line lateral shift lowers the correlation to about 0.73 and lets the broad peak wander by 1 to 2 samples. The fixed-point and double paths miss the same kernels, mean windows from 16 to 256 samples change the figure by at most 2% above M = 32, and the generator's lateral beam and envelope statistics agree with theory, so the cause is the data and the kernel size, not the arithmetic. The generator's motion, compression and SNR are kept as the requirements state them.
+1. bmode tracking: with the 64 by 5 kernels of the reference levels, 54.0% to 96.6% of envelope kernels land within one sample in the six engine motions of `tracking_rtl`, and 84.99% in the model check (target 97%). The motions with a fractional lateral shift (1.4 and -2.6 lines) track about 55%, and the others miss by about 3.5% with axial errors just over one sample. The envelope carries no carrier, and its speckle cell measures 18.05 samples axially and 1.80 lines laterally (full width at half maximum of the autocorrelation on the tracking frames, `make test`, model check), so a 64 by 5 kernel holds only about ten cells. Kernels sized to 8 by 4 cells by the rule of doc/verification.rst (148 samples by 9 lines, and 37 by 9 at D = 4) raise the four whole-line motions to 99.75% to 99.89% in `tracking_rtl_sized` and the model check to 95.54% (`make test`), but the two motions with a fractional lateral shift still track 84.2% and 85.4%, and every one of their misses is axial. A sub-line lateral shift lowers the correlation to about 0.73 and lets the broad peak wander by 1 to 2 samples. The fixed-point and double paths miss the same kernels, mean windows from 16 to 256 samples change the figure by at most 2% above M = 32, and the generator's lateral beam and envelope statistics agree with theory, so the cause is the data and the kernel size, not the arithmetic. The generator's motion, compression and SNR are kept as the requirements state them.
 2. bmode accuracy over the full reference grid in the model check: 0.06075 sample axial RMS and 0.0649 peak NCC error (targets 0.02 and 2^-10), from four kernels whose fine centres differ between the fixed-point and double paths. Three lie past the lateral edge of the frame, and one (case 0, kernel 2209) lies inside it, so on bmode the divergence is not confined to kernels whose true match leaves the frame. The inset-grid figures (0.00226 and 1.5e-5) and every engine figure meet the targets.
 3. `strain_windows` on the bmode build (seed 370, listed as known) fails in 11 of its 15 jobs with a zeroed band, worst 1.36 points at W 31. The mean window spreads each zero band of frame A into the kernels beside it, which are then no longer near zero energy, pass the NCC mask and carry displacement errors of about 25 samples. Jobs without a band stay within 0.06 points, and every record matches the model.
 4. Peak unit speed on near ties: a near tie holds the search for 8 cycles, so data on which nearly every comparison is a near tie runs at up to 3.1 cycles per lag on rows of full groups and up to 18 cycles per lag with one lag a row, against 0.25 with no near tie. In `near_ties` the one-lag-a-row rf job measures 17.6 cycles per lag over the peak unit's span and 18.16 by `JOB_CYCLES`, which also counts the first fill and the record writes. Rows of a single group stall for about 10 cycles each on the decision latency. Results stay exact.
