@@ -18,6 +18,7 @@ export SDC_FILE = $(abspath $(ILL_SYN_DIR)ill_ste_pnr.sdc)
 # text, and can be proved unit by unit.
 export SYNTH_HIERARCHICAL = 1
 export OPENROAD_HIERARCHICAL = 1
+export PRE_FLOORPLAN_TCL = $(abspath $(ILL_SYN_DIR)ill_ste_pnr_floorplan.tcl)
 
 # Corners
 export CORNER = WC
