@@ -74,6 +74,7 @@ module ill_pwb_dma_checker (
   localparam int DESC_BYTES = `ILL_PWB_DESC_BYTES;
   localparam int DESC_BEATS = `ILL_PWB_DESC_BEATS;
   localparam int SPLIT_BYTES = 256;
+  localparam int MAX_SEGMENT_BURSTS = 2 * ((2 * `ILL_PWB_MAX_ROWS) / SPLIT_BYTES + 2);
   localparam int DONE_LATENCY = 4;
   localparam int REPORT_LATENCY = 4;
 
@@ -180,6 +181,13 @@ module ill_pwb_dma_checker (
     logic active[2];
     int turn;
     int lane;
+    int bursts;
+    // Refuse a segment with unknown fields, which no loop over its bursts could end
+    if ($isunknown({start0, start1, lane1, rows, job_last})) begin
+      $error("%m: segment accepted with unknown fields");
+      return;
+    end
+    bursts = 0;
     cursor[0] = start0;
     cursor[1] = start1;
     stop[0] = end_t'(start0) + end_t'(2 * rows);
@@ -205,6 +213,11 @@ module ill_pwb_dma_checker (
       end
       aw_owed_out_last_q.push_back(job_last && !active[0] && !active[1]);
       turn = 1 - lane;
+      bursts++;
+      if (bursts > MAX_SEGMENT_BURSTS) begin
+        $error("%m: segment of %0d rows cut into more than %0d bursts", rows, MAX_SEGMENT_BURSTS);
+        break;
+      end
     end
   endtask
 
