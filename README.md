@@ -6,6 +6,8 @@ illadopsis-ste is a speckle-tracking displacement and strain engine for cardiac 
 
 Two builds come from one source: `ill_ste_rf` takes 16-bit signed RF and runs up to three levels, and `ill_ste_bmode` takes 8-bit log-compressed envelope and runs up to two.
 
+The repository also holds the first companion block of the family, the plane-wave receive beamformer `ill_pwb_top` (see [Plane-wave beamformer](#plane-wave-beamformer)). It is usable alone and shares only the family cells (`ill_fifo`, `ill_skid`, `ill_ram_sp`, `ill_ram_1r1w`, `ill_dma_rd`, `ill_dma_realign`) with the engine. It is not released: its coverage, proofs, layout and sign-off have not been run.
+
 ## Block diagram
 
 ```
@@ -46,6 +48,46 @@ Two builds come from one source: `ill_ste_rf` takes 16-bit signed RF and runs up
 
 The ports, registers, job fields, entry rules and records are specified in [doc/interface.rst](doc/interface.rst), every computed value bit for bit in [doc/specification.rst](doc/specification.rst), the verification plan in [doc/verification.rst](doc/verification.rst), and the review of the architecture in [doc/design_review.rst](doc/design_review.rst). Software includes [sw/ill_ste_regs.h](sw/ill_ste_regs.h).
 
+## Plane-wave beamformer
+
+`ill_pwb_top` turns the channel data of up to 16 plane-wave transmits into one coherently compounded RF frame. For every angle, pixel and channel it forms the two-way delay in T/64 (the plane wave's transmit path plus the exact receive path from 129 receive generators), reads the channel sample with 6-bit linear interpolation, weights it by a 32-entry apodization table over a dynamic aperture of max(a_min, z/2F), and sums 128 channels. The sums of all angles are rounded, shifted and saturated to 16-bit signed RF, one output line per image column, in the frame layout that the engine's rf build reads. A job is a descriptor in memory whose address software writes to `SUBMIT_LO`.
+
+```
+            AXI4-Lite                                        AXI4 (128 bit)
+               |                                               ^    |
+               v                                               |    v
+  +------------------------+  job   +----------------------+  +-------------------+
+  | registers, 8-job queue,|------->| sequencer: descriptor|->| DMA: descriptor   |
+  | completion FIFO, irq   |<-------| check, band planner, |  | and band reads,   |
+  +------------------------+  done  | band/angle/pass order|  | output bursts     |
+                                    +----------------------+  +-------------------+
+                                       | passes       | halves     | words    ^ pixels
+                                       v              v            v          |
+  +---------------------------+ rows +------------------------+ +------------------+
+  | delay generator: loader   |----->| tap array: 128 sample  | | channel buffer:  |
+  | with integer square root, |      | windows, 256 interpola-|<| 2 x 128 channels |
+  | 129 receive generators,   |      | tors and weights, two  | | x 512 samples    |
+  | apodization, transmit     |      | 128-input adder trees  | | (32 macros)      |
+  +---------------------------+      +------------------------+ +------------------+
+                                                 | lane sums
+                                                 v
+                                     +-------------------------+
+                                     | compounder: band        |--> pixels to the DMA
+                                     | accumulator (24 macros),|
+                                     | round, shift, saturate  |
+                                     +-------------------------+
+```
+
+- 128 channels of 64 to 8,192 samples, 1 to 16 angles, pitch of 1 to 4 sample lengths in 1/16, columns on a grid of p or p/2 (up to 255 columns within the array span), up to 4,096 rows below row 8,192.
+- Exact receive delays from 129 generators that test every step of 0 to 8 fine units a row and are loaded one pass ahead by a pipelined integer square root, rounded to T/64 from each generator's root and residual, and transmit terms carried with 16 fractional bits to T/64.
+- A dynamic aperture max(a_min, z/2F) with an exact table index formed from a shared reciprocal per row and one correction per generator, with no divider per tap.
+- Two pixels a cycle: 256 taps with per-channel sample windows refilled from a ping-pong channel buffer, and two pipelined 128-input adder trees.
+- Coherent compounding in a band accumulator of 24-bit entries that each angle reads and writes in order, with rounding per angle, an output shift of 0 to 15, saturation and a saturated-pixel count.
+- A band planner that picks the largest band that both the accumulator and one half of the channel buffer can hold, and reads only the recorded samples of each channel.
+- An 8-entry job queue, an 8-entry completion FIFO (tag, code, saturation count, cycles), 12 entry rules with their own codes checked before anything is read, and the engine's abort rules on any AXI error.
+
+The ports, registers, descriptor, entry rules and completion are specified in [doc/pwb_interface.rst](doc/pwb_interface.rst), every computed value in [doc/pwb_specification.rst](doc/pwb_specification.rst), the verification plan in [doc/pwb_verification.rst](doc/pwb_verification.rst), and the review of its plan in the beamformer rows of [doc/design_review.rst](doc/design_review.rst). Software includes [sw/ill_pwb_regs.h](sw/ill_pwb_regs.h).
+
 ## Running the checks
 
 The test command, which CI runs through `.ci/run`, is
@@ -56,17 +98,17 @@ make lint test elab mutants coverage formal
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | The unit testbenches, every top-level test of `dv/tb/tests.list` against the C model, and the model's accuracy and tracking measurement with the double-path cross-check. Every target figure is checked, and a miss fails the target unless it is listed in `dv/tb/known_targets.list` |
-| `make elab` | Elaboration of both builds with no latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | The deliberate one-line faults of `dv/mutants.tsv`, each applied to a copy of the RTL and run against its tests, or proved equivalent with eqy |
-| `make coverage` | Line and branch coverage of the RTL under Verilator, with the cover points, failing on a cover point that is missed and not waived |
-| `make formal` | SymbiYosys proofs of the FIFO, job queue, job start, read requests, DMA abort, tile buffer ownership and record order |
-| `make synth` | Synthesis of both builds at the ASAP7 slow corner at 360 MHz, with a timing and area summary |
+| `make lint` | Verilator `-Wall` and slang on both builds and on the beamformer |
+| `make test` | The unit testbenches, every top-level test of `dv/tb/tests.list` and `dv/pwb/tb/tests.list` against the C models, the engine model's accuracy and tracking measurement with the double-path cross-check, and the beamformer model's accuracy and point targets with its numpy cross-check. Every target figure is checked, and a miss fails the target unless it is listed in `dv/tb/known_targets.list` |
+| `make elab` | Elaboration of both builds and of the beamformer with no latch, combinational loop, undriven or multiply driven net |
+| `make mutants` | The deliberate one-line faults of `dv/mutants.tsv` (engine) and `dv/pwb/mutants.tsv` (beamformer), each applied to a copy of the RTL and run against its tests, or proved equivalent with eqy |
+| `make coverage` | Line and branch coverage of the engine's RTL under Verilator, with the cover points, failing on a cover point that is missed and not waived. The beamformer is not measured yet |
+| `make formal` | SymbiYosys proofs of the engine's FIFO, job queue, job start, read requests, DMA abort, tile buffer ownership and record order. The beamformer has no proof yet |
+| `make synth` | Synthesis of both builds and of the beamformer at the ASAP7 slow corner at 360 MHz, with a timing and area summary |
 | `make pnr` | Synthesis, then place and route of both builds on ASAP7 at 360 MHz with the stock OpenROAD flow scripts, and the layout figures. It runs outside CI |
 | `make signoff` | After `make pnr`: equivalence of each synthesized netlist with its RTL unit by unit, equivalence of each routed netlist with its RTL as a whole, and the smoke test on each synthesized netlist started from unknown values |
 
-The team's own tools (simulator, synthesis, place and route, equivalence) are named only in [tools/](tools/README.rst), which gives their versions and which step each runs. The C model needs a C11 compiler, and the cross-check needs Python with numpy and scipy.
+The team's own tools (simulator, synthesis, place and route, equivalence) are named only in [tools/](tools/README.rst), which gives their versions and which step each runs. The C models need a C11 compiler, and the cross-checks need Python with numpy and scipy, which `.ci/run` installs into a virtual environment under `build/` and `make test` then uses.
 
 ## Measured results
 
@@ -104,6 +146,23 @@ The throughput figures come from a memory that answers reads after 40 cycles and
 
 The array is synthesized and laid out at full size (16 lanes of 16 multipliers) with the real macros: 12 fakeram7_256x256 tile buffers, 8 fakeram7_2048x39 field RAMs (4 in bmode) and 10 register files. Place and route runs at full size from the same config and SDC, so no layout at a reduced multiplier count exists. Two hooks of the layout config move each macro sideways by at most 24 nm, so that the pin column of every register file lies halfway between two M5 tracks, and keep M5 off the strip just inside each pin edge. Without them the router left 304 violations in rf and 849 in bmode at the pins of the peak unit's register files. The hold repair inserts about 21,000 buffers in rf and 23,000 in bmode, mostly on the reset and the inputs, and the macros' timing libraries have one view for both corners. Synthesis keeps each unit with the ports of its RTL, so the synthesized netlist can be proved unit by unit.
 
+### Beamformer
+
+The throughput figures come from a memory that answers reads after 40 cycles and write responses 20 cycles after the last beat, at one beat per cycle with no backpressure. The reference job is 128 channels of 2,048 samples, 5 angles at -8, -4, 0, 4 and 8 degrees, pitch 2 sample lengths, 128 columns under the elements, 2,048 rows from row 0, F = 1.5, a_min 2 pitches and a Hann table. Every output byte of every test matches the model bit for bit, and the accuracy and point-target figures compare the model's fixed-point path with its double path (same geometry, table and linear interpolation, exact delays, no rounding).
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Cycles per compounded frame, reference job | at most 800,000 | 684,533 | `make test` (`pwb_reference_job`) |
+| Tap array busy, reference job | at least 85% | 95.7% | `make test` (`pwb_reference_job`) |
+| Bands, cycles per band and angle, fill, pass-start and stall cycles, reference job | | 5 bands (466, 438, 438, 435 and 271 rows), 27,381, 187,800, 19,652 and 0 | `make test` (`pwb_reference_job`) |
+| Error RMS below the output RMS on speckle: 1 angle and 5 angles, 4 and 8 samples per period | at least 40 dB | 48.4 and 57.6 dB (1 angle), 47.2 and 54.1 dB (5 angles) | `make test` (model check) |
+| Point targets, 12 unsteered and 12 at 8 degrees: peak pixel and amplitude against the double path | same pixel, within 0.1 dB | 24 of 24 at the same pixel, at most 0.014 dB | `make test` (model check) |
+| Double path against an independent numpy delay-and-sum, 2 angles, q = 2, 40 by 600 pixels | agree | PASS (also the fixed path bit for bit, the band plan and the receive rounding) | `make test` (`scripts/pwb_crosscheck.py`) |
+| Worst setup slack at 2.78 ns, slow corner, before layout | 0 or more | +39.4 ps (delay generator's step loop), 0 failing endpoints | `make synth` (`synth-pwb`) |
+| Cells and area after synthesis | | 1,319,990 cells, 355,222 um2 (tap array 817,330 cells and 117,034 um2, delay generator 437,336 cells and 59,191 um2, 56 macros) | `make synth` (`synth-pwb`) |
+| Top-level tests and unit testbenches | all pass | 40 of 40 top-level runs and 7 of 7 unit testbench runs (delay generator, tap array, compounder) pass, none listed as known | `make test` |
+| Mutants caught | all, at most two waived | 28 of 30 killed by their tests, b23 proved equivalent with eqy, b19 waived with its reason (the reset value of the channel buffer's read-half select, which every read loads before use) | `make mutants` |
+
 ## Known issues
 
 Each line gives the issue and its reason. Tests marked `# known:` in the test lists, and target misses listed in `dv/tb/known_targets.list`, run in `make test` and are reported without failing it.
@@ -120,3 +179,7 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 10. Equivalence of the synthesized netlists is proved unit by unit for every unit of bmode and for every unit of rf but its peak unit (`make signoff`, `equiv-units-rf` and `equiv-units-bmode`). The rf peak unit (174,508 cells) stayed undecided at the 1,500 s budget with 5,039 compare points open, while the bmode peak unit was proved in 770 s. A second run of the rf peak unit alone, with a 1,800 s budget on 6 threads, left 4,436 points open. The whole routed netlist is not proved. It is flat, with the clock tree, buffers and hold repair, so it cannot be split into units, and on an earlier RTL the proof of the whole routed netlist stopped at its budget with 46,539 points open in rf (2,400 s) and 24,126 in bmode (1,500 s). It was not run on this layout. The unit proofs cover the wiring between the units at the pins of the black boxes in every job, but a claim for the whole netlist rests on combining them, which the tool does not do. In the jobs of units whose RTL leaves values unknown (default branches), those values may take any value.
 11. The gate-level check runs the smoke test only, with a stand-in for the peak unit's checker.
 12. The saturations of the record's displacements (`sat(u * D, 20)` and `sat(v, 14)`) cannot act on a legal job. The largest displacements reach about 398,000 and 6,800 in 1/256 units against limits of 524,287 and 8,191, so no test exercises those saturators.
+13. The beamformer is not released. Its line and branch coverage, formal proofs, layout, routed-netlist equivalence and gate-level simulation have not been run, and its testbench has not yet been run under Verilator, which line and branch coverage needs.
+14. The beamformer's band planner does not clip its fit range to the recorded samples, so a job whose rows span more than a half but whose recorded samples fit one is refused with `ROW_FIT` (Ns = 512, p16 = 64, one angle at 45 degrees, a_min 64 and F16 = 8 spans 616 samples at row 0). It refuses such jobs and never corrupts one. No test runs this job.
+15. The beamformer's largest column count is 255, not 256: with q = 2 the 256th column would lie half a pitch past the last element, and with q = 1 far beyond it, so the `COLUMNS` rule refuses it.
+16. Synthesis estimates +2 ps of setup slack for the beamformer after layout on its worst path (the delay generator's step loop, which feeds back every row), so its layout may need that loop restructured.
