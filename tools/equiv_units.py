@@ -318,8 +318,9 @@ def main():
         if status and (job_dir / "report.json").is_file():
             try:
                 report = json.loads((job_dir / "report.json").read_text())
-                reasons = report.get("reasons") or [{"detail": report.get("why", "")}]
-                note = reasons[0]["detail"].split(":")[0][:80] or "-"
+                reasons = report.get("reasons") or [{"code": "", "detail": report.get("why", "")}]
+                detail = reasons[0]["detail"].split(": ", 1)[-1]
+                note = " ".join(f"{reasons[0].get('code', '')} {detail}".split())[:100] or "-"
             except (ValueError, KeyError, IndexError):
                 note = "report unreadable"
         print(f"equiv: {job['name']} {result} in {seconds} s", flush=True)
