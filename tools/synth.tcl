@@ -36,11 +36,6 @@ if {[string match ill_pwb_* $top]} {
     ill_ste_regs ill_ste_seq ill_ste_dma ill_ste_pyramid ill_ste_tilebuf
     ill_ste_corr ill_ste_peak ill_ste_subpix ill_ste_strain
   }
-  # Parts of the peak unit, kept so that its proof splits into jobs
-  lappend unit_modules \
-    ill_ste_peak_tree ill_ste_peak_prep ill_ste_peak_cmp ill_ste_peak_best \
-    ill_ste_peak_exact ill_ste_peak_ring ill_ste_peak_nbr ill_ste_peak_ncc \
-    ill_ste_rsqrt ill_ste_csa_reduce
 }
 set macros {
   fakeram7_256x256 fakeram7_2048x39 fakeram7_64x256
