@@ -176,7 +176,7 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 7. The record-order proofs are bounded (22 cycles for the strain estimator and 15 for the record writer, columns of up to 3 kernels), the RAM-backed FIFO with the real wrapper at a depth of 64 is proved for 12 cycles (unbounded at depths 4 and 8 with a model of the wrapper), the progress proof covers only the start of a job, and the tile ownership proof models the kernel descriptor stage and the pyramid writer by their rules. Simulation checks the same properties in every test.
 8. The simulator and Verilator draw different random streams from one seed, so a seed does not reproduce the same case in both. `accuracy_rtl` draws the frames of its second and third cases after the first job completes, so its data changes when the engine's cycle counts change.
 9. The DMA read splitter wraps above 16,384 bytes per line, the specification's limit, which the sequencer never exceeds.
-10. Equivalence of the synthesized netlists is proved unit by unit for every unit of bmode and for every unit of rf but its peak unit (`make signoff`, `equiv-units-rf` and `equiv-units-bmode`). The rf peak unit (174,508 cells) stayed undecided at the 1,500 s budget with 5,039 compare points open, while the bmode peak unit was proved in 770 s. A second run of the rf peak unit alone, with a 1,800 s budget on 6 threads, left 4,436 points open. The whole routed netlist is not proved. It is flat, with the clock tree, buffers and hold repair, so it cannot be split into units, and on an earlier RTL the proof of the whole routed netlist stopped at its budget with 46,539 points open in rf (2,400 s) and 24,126 in bmode (1,500 s). It was not run on this layout. The unit proofs cover the wiring between the units at the pins of the black boxes in every job, but a claim for the whole netlist rests on combining them, which the tool does not do. In the jobs of units whose RTL leaves values unknown (default branches), those values may take any value.
+10. Equivalence of the synthesized netlists is proved unit by unit for every unit of bmode and for every unit of rf but its peak unit (`make signoff`, `equiv-units-rf` and `equiv-units-bmode`). The rf peak unit (174,508 cells) stayed undecided at the 1,500 s budget with 5,039 compare points open, while the bmode peak unit was proved in 770 s. A second run of the rf peak unit alone, with a 1,800 s budget on 6 threads, left 4,436 points open. The whole routed netlist is not proved. It is flat, with the clock tree, buffers and hold repair, so it cannot be split into units, and on an earlier RTL the proof of the whole routed netlist stopped at its budget with 46,539 points open in rf (2,400 s) and 24,126 in bmode (1,500 s). It was not run on this layout. The unit proofs cover the wiring between the units at the pins of the black boxes in every job, but a claim for the whole netlist rests on combining them, which the tool does not do. In the jobs of units whose RTL leaves values unknown (default branches), those values may take any value. In a first attempt at a proof of the routed netlist unit by unit, synthesis also kept the peak unit's parts (comparators, tree, running best, exact path, ring, neighbour and NCC stages, reciprocal square root and carry-save reductions) as modules, and every job of both synthesized netlists was proved (35 of 35 in rf in 958 s, 35 of 35 in bmode in 1,149 s, the largest part 38,413 cells). The layout of those netlists with the module hierarchy kept stopped in global routing in both builds, on congestion at the exact path's kept difference reduction, whose ports carry 10,950 bits, so those settings were taken back out and the flow, the synthesis and these figures stay as above.
 11. The gate-level check runs the smoke test only, with a stand-in for the peak unit's checker.
 12. The saturations of the record's displacements (`sat(u * D, 20)` and `sat(v, 14)`) cannot act on a legal job. The largest displacements reach about 398,000 and 6,800 in 1/256 units against limits of 524,287 and 8,191, so no test exercises those saturators.
 13. The beamformer is not released. Its line and branch coverage, formal proofs, layout, routed-netlist equivalence and gate-level simulation have not been run, and its testbench has not yet been run under Verilator, which line and branch coverage needs.
