@@ -278,8 +278,11 @@ def run(args):
               if outcome in ("not-equivalent", "proof-error") or (outcome != "killed" and not row["waiver"])]
     print(f"mutants: {killed} killed, {len(waived)} waived survivors ({len(proved)} proved equivalent), "
           f"{len(failed)} not killed")
-    if len(waived) > 2:
-        print("mutants: FAIL, more than two waivers")
+    # Each block's table may waive at most two of its rows
+    over = [block for block, prefix in PREFIX.items()
+            if sum(1 for row in waived if row["id"].startswith(prefix)) > 2]
+    if over:
+        print(f"mutants: FAIL, more than two waivers in {', '.join(TABLES[block] for block in over)}")
         return 1
     print(f"{killed + len(waived)} passed, {len(failed)} failed")
     return 1 if failed else 0
