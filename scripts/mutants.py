@@ -259,6 +259,8 @@ def run(args):
         if block == "engine" and not block_rows:
             print(f"mutants: FAIL, {table} is empty")
             return 1
+        for row in block_rows:
+            row["block"] = block
         rows += block_rows
         # A beamformer unit runs its rows once its own tests pass; PWB_MUTANT_UNITS names those units
         units = args.units if block == "engine" else args.pwb_units
@@ -279,8 +281,7 @@ def run(args):
     print(f"mutants: {killed} killed, {len(waived)} waived survivors ({len(proved)} proved equivalent), "
           f"{len(failed)} not killed")
     # Each block's table may waive at most two of its rows
-    over = [block for block, prefix in PREFIX.items()
-            if sum(1 for row in waived if row["id"].startswith(prefix)) > 2]
+    over = [block for block in TABLES if sum(1 for row in waived if row["block"] == block) > 2]
     if over:
         print(f"mutants: FAIL, more than two waivers in {', '.join(TABLES[block] for block in over)}")
         return 1

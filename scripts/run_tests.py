@@ -82,10 +82,10 @@ def parse_list(path):
                     key, _, value = word.partition("=")
                     defaults[key] = [name for name in value.split(",") if name] if key == "c" else value
                 continue
-            test = {"name": defaults["prefix"] + words[0], "test": words[0], "seed": words[1] if len(words) > 1 else "1", "top": defaults["top"],
-                    "files": defaults["files"], "defines": [], "init": "", "plusargs": [],
+            test = {"name": defaults["prefix"] + words[0], "test": words[0], "seed": words[1] if len(words) > 1 else "1",
+                    "top": defaults["top"], "files": defaults["files"], "defines": [], "init": "", "plusargs": [],
                     "known": comment.strip()[len("known:"):].strip() if comment.strip().startswith("known:") else "",
-                    "tags": comment.strip(), "listed": defaults["files"] != DEFAULT_FILES, "dut": defaults["dut"]}
+                    "tags": comment.strip(), "dut": defaults["dut"]}
             if "c" in defaults:
                 test["c"] = list(defaults["c"])
             for word in words[2:]:
@@ -101,8 +101,8 @@ def parse_list(path):
                     test["init"] = word[5:]
                 else:
                     test["plusargs"].append(word)
-            top_level = test["files"] == DEFAULT_FILES or test["listed"]
-            if top_level and not any(arg.startswith("+TEST=") for arg in test["plusargs"]):
+            # A test on its list's top-level testbench is chosen there by name
+            if test["files"] == defaults["files"] and not any(arg.startswith("+TEST=") for arg in test["plusargs"]):
                 test["plusargs"].append(f"+TEST={test['test']}")
             tests.append(test)
     return tests
