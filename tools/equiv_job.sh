@@ -1,4 +1,4 @@
-# Libraries and job file of the equivalence checks, sourced by equiv.sh and equiv_units.sh
+# Libraries and job file of the equivalence checks, used by equiv_units.py
 
 equiv_lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 equiv_libs=(
@@ -28,21 +28,22 @@ equiv_golden_x() {
 }
 
 # Write DIR/job.yaml for the reference and netlist in DIR/in
-# usage: equiv_write_job DIR TOP GOLDEN_X THREADS BUDGET_S BUDGET_GB
+# usage: equiv_write_job DIR TOP GOLDEN_X THREADS BUDGET_S BUDGET_GB [CLOCK [NETLIST_TOP]]
+# A CLOCK of - leaves a job without a clock, for logic without registers.
 equiv_write_job() {
-  local lib_list
+  local lib_list clock=${7:-aclk}
   lib_list=$(printf "'%s', " "${equiv_libs[@]}")
   cat >"$1/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
 verilog_design1_top: '$2'
-verilog_design2_top: '$2'
+verilog_design2_top: '${8:-$2}'
 liberty_files: [${lib_list%, }]
 mode: replace
 golden_x: $3
 coarse_cells: true
-clock: ['aclk']
+$([ "$clock" = - ] || echo "clock: ['$clock']")
 hints: ['in/stages']
 threads: $4
 budget_wall_s: $5

@@ -36,6 +36,14 @@ if {[string match ill_pwb_* $top]} {
     ill_ste_regs ill_ste_seq ill_ste_dma ill_ste_pyramid ill_ste_tilebuf
     ill_ste_corr ill_ste_peak ill_ste_subpix ill_ste_strain
   }
+  # Parts of the peak unit, kept so that its proof splits into jobs
+  # The carry-save reductions stay inside their parents. Kept as modules,
+  # the exact path's difference reduction carried 10,950 port bits, which
+  # the router could not clear.
+  lappend unit_modules \
+    ill_ste_peak_tree ill_ste_peak_prep ill_ste_peak_cmp ill_ste_peak_best \
+    ill_ste_peak_exact ill_ste_peak_ring ill_ste_peak_nbr ill_ste_peak_ncc \
+    ill_ste_rsqrt
 }
 set macros {
   fakeram7_256x256 fakeram7_2048x39 fakeram7_64x256

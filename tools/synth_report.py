@@ -161,20 +161,44 @@ def parse_cells(lines, path):
     return modules
 
 
-def unit_totals(modules, path, unit_names):
+def module_places(build_dir):
+    """The module that holds each kept module, and its number of instances, from the netlist."""
+    netlists = sorted(build_dir.glob("*.v"))
+    if len(netlists) != 1:
+        raise ReportError(f"{build_dir}: {len(netlists)} netlists, not one")
+    text = netlists[0].read_text()
+    bodies = re.findall(r"^module\s+\\?(\S+?)\s*\((.*?)^endmodule", text, re.M | re.S)
+    names = {name for name, _ in bodies}
+    places = {}
+    for name, body in bodies:
+        for kind in re.findall(r"^\s*\\?([\w$]+)\s+\S+\s*\(", body, re.M):
+            if kind in names:
+                parent, count = places.get(kind, (name, 0))
+                places[kind] = (parent, count + 1)
+    return places
+
+
+def unit_totals(modules, path, unit_names, places):
     units = {}
     for name, module in modules.items():
-        base = name.split("__")[0].split("$")[0]
-        match = UNIT_MODULE_RE.match(base)
-        unit = f"u_{match.group(1)}" if match else None
+        # A part kept inside a unit counts in that unit, once for each instance
+        count = places[name][1] if name in places else 1
+        holder = name
+        while True:
+            base = holder.split("__")[0].split("$")[0]
+            match = UNIT_MODULE_RE.match(base)
+            unit = f"u_{match.group(1)}" if match else None
+            if unit in unit_names or holder not in places:
+                break
+            holder = places[holder][0]
         if unit not in unit_names:
             continue
         total = units.setdefault(unit, {"cells": 0, "area": 0.0, "macros": {}})
-        total["cells"] += module["cells"]
-        total["area"] += module["area"]
-        for macro, (count, area) in module["macros"].items():
+        total["cells"] += module["cells"] * count
+        total["area"] += module["area"] * count
+        for macro, (number, area) in module["macros"].items():
             seen = total["macros"].get(macro, (0, 0.0))
-            total["macros"][macro] = (seen[0] + count, seen[1] + area)
+            total["macros"][macro] = (seen[0] + number * count, seen[1] + area * count)
     for unit in unit_names:
         if unit not in units:
             raise ReportError(f"{path}: no cell usage for {unit}")
@@ -198,7 +222,7 @@ def summarize(build_dir):
         name = f"unit_paths {unit}"
         unit_paths[unit] = parse_paths(sections[name], report, name)
     modules = parse_cells(sections["cells"], report)
-    units, whole = unit_totals(modules, report, unit_names)
+    units, whole = unit_totals(modules, report, unit_names, module_places(build_dir))
 
     print(f"synth: {build_dir.name}")
     verdict = "met" if worst >= 0 else "MISSED"

@@ -36,6 +36,8 @@ PNR_EXE = /usr/local/bin/laypnr
 # their pin edges 2 um from the next macro, which the router could not clear.
 PNR_MACRO_ARGS = -halo_width $$(word 1,$$(MACRO_PLACE_HALO)) \
   -halo_height $$(word 2,$$(MACRO_PLACE_HALO)) -use_full_halo -target_util $$(PLACE_DENSITY)
+# The hook keeps the ports of the kept modules under OPENROAD_HIERARCHICAL.
+PNR_KEEP_MODULES_TCL = $(abspath tools/pnr_keep_modules.tcl)
 PNR_CORES ?= 4
 PNR_CONFIG = $(abspath syn/ill_ste_pnr.mk)
 PNR_RESULTS = $(abspath $(3))/results/asap7/ill_ste_$(1)/base
@@ -46,6 +48,7 @@ PNR_RUN = mkdir -p $(PNR_RESULTS) && \
     DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(3)) \
     ILL_BUILD=$(1) ILL_NETLIST=$(abspath $(2)) \
     OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) RTLMP_ARGS='$(PNR_MACRO_ARGS)' \
+    PRE_SYNTH_TCL=$(PNR_KEEP_MODULES_TCL) \
     -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
     finish >$(abspath $(3))/flow.log 2>&1 || \
   { tail -20 $(abspath $(3))/flow.log; exit 1; }
@@ -57,10 +60,9 @@ GATE_CELLS = $(addprefix -v ,$(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DI
 GATE_SIM = $(SIM_CMD) -nospecify $(GATE_CELLS) -f dv/gate/gate.f
 
 # Equivalence
-# $(call EQUIV_RUN,top,file list,netlist,synthesis stages,work folder)
 EQUIV_THREADS ?= 4
-EQUIV_RUN = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(EQUIV_THREADS)
 # $(call EQUIV_UNITS_RUN,top,file list,netlist,synthesis stages,work folder)
-# proves each unit of a synthesized netlist with the other units as black
-# boxes, and prints a table of the units in the work folder's results.tsv.
-EQUIV_UNITS_RUN = tools/equiv_units.sh $(1) $(2) $(3) $(4) $(5) $(EQUIV_THREADS)
+# proves each unit of a synthesized or routed netlist with the other units as
+# black boxes, and each part of a unit alone with the parts inside it as black
+# boxes, and prints a table of the jobs in the work folder's results.tsv.
+EQUIV_UNITS_RUN = python3 tools/equiv_units.py $(1) $(2) $(3) $(4) $(5) $(EQUIV_THREADS)
