@@ -126,20 +126,34 @@ layout-%:
 	echo "pnr: ill_ste_$* laid out in $$(( $$(date +%s) - start )) s"
 
 # Sign-off checks after make pnr
-# Each synthesized netlist is proved equal to its RTL unit by unit, each
-# routed netlist is proved equal to its RTL as a whole, and each synthesized
-# netlist runs the smoke test from unknown values with its control outputs
-# checked from reset on.
+# Each synthesized and each routed netlist is proved equal to its RTL unit by
+# unit and part by part, and each synthesized netlist runs the smoke test
+# from unknown values with its control outputs checked from reset on. Every
+# check runs, the tables of the proofs are printed at the end, and a job that
+# is undecided or unequal fails the target.
 .PHONY: signoff
 
-signoff: $(addprefix equiv-units-,$(BUILDS)) $(addprefix equiv-,$(BUILDS)) $(addprefix gate-,$(BUILDS))
+SIGNOFF_CHECKS = $(addprefix equiv-units-,$(BUILDS)) $(addprefix equiv-,$(BUILDS)) $(addprefix gate-,$(BUILDS))
 
-# Each unit of a synthesized netlist, with the other units as black boxes
+signoff:
+	@status=0; \
+	for check in $(SIGNOFF_CHECKS); do $(MAKE) --no-print-directory $$check || status=1; done; \
+	for table in $(addsuffix /results.tsv,$(addprefix $(BUILD)/equiv_units/,$(BUILDS)) $(addprefix $(BUILD)/equiv/,$(BUILDS))); do \
+	  echo "signoff: $$table"; \
+	  if [ -f $$table ]; then column -t -s "$$(printf '\t')" $$table; else echo "signoff: FAIL, no table"; status=1; fi; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "signoff: FAIL"; else echo "signoff: PASS"; fi; \
+	exit $$status
+
+# Each unit of a synthesized netlist with the other units as black boxes,
+# and each part of a unit alone
 equiv-units-%:
 	$(call EQUIV_UNITS_RUN,ill_ste_$*,rtl/ill_ste_$*.f,$(BUILD)/synth/$*/ill_ste_$*.v,$(BUILD)/synth/$*/stages,$(BUILD)/equiv_units/$*)
 
+# The same for the routed netlist, whose units and parts hold their clock
+# tree, buffers and hold repair
 equiv-%:
-	$(call EQUIV_RUN,ill_ste_$*,rtl/ill_ste_$*.f,$(BUILD)/pnr/$*/results/asap7/ill_ste_$*/base/6_final.v,$(BUILD)/synth/$*/stages,$(BUILD)/equiv/$*)
+	$(call EQUIV_UNITS_RUN,ill_ste_$*,rtl/ill_ste_$*.f,$(BUILD)/pnr/$*/results/asap7/ill_ste_$*/base/6_final.v,$(BUILD)/synth/$*/stages,$(BUILD)/equiv/$*)
 
 gate-%:
 	@mkdir -p $(BUILD)/gate

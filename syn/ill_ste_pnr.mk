@@ -12,6 +12,15 @@ export DESIGN_NICKNAME = ill_ste_$(ILL_BUILD)
 export SYNTH_NETLIST_FILES = $(ILL_NETLIST)
 export SDC_FILE = $(abspath $(ILL_SYN_DIR)ill_ste_pnr.sdc)
 
+# Units kept through layout
+# The netlist is read with its modules, so the routed netlist keeps each
+# unit of ill_ste_top and each part of the peak unit with the ports of its
+# text, and can be proved unit by unit.
+export SYNTH_HIERARCHICAL = 1
+export OPENROAD_HIERARCHICAL = 1
+export PRE_FLOORPLAN_TCL = $(abspath $(ILL_SYN_DIR)ill_ste_pnr_floorplan.tcl)
+export PRE_GLOBAL_PLACE_TCL = $(abspath $(ILL_SYN_DIR)ill_ste_pnr_place.tcl)
+
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
