@@ -165,8 +165,8 @@ The beamformer's plan was reviewed in the same way before its design work, and i
    * - B8
      - Ns = 512, p16 = 64, one angle at 45 degrees, a_min = 64, F16 = 8: at row 0 the planner's bound spans 616 samples, so the job is refused with ROW_FIT although every recorded sample that it reads lies in one half.
      - low
-     - None yet. The fit test does not clip its range to the recording, which only refuses such jobs and never corrupts one. Listed in the README's known issues.
-     - No test runs this job. ``entry_rules`` checks ROW_FIT on a job that no half can hold.
+     - The fit test counts only the recorded samples. With klo_c = max(klo, 0), it holds when min(khi, Ns - 1) - klo_c <= 511, and the band's half, fill and pass descriptors start at klo_c. A job with Ns <= 512 always fits the channel buffer.
+     - ``row_fit_clipped`` runs this job. ``entry_rules`` checks ROW_FIT on a job that no half can hold.
    * - B9
      - Job A aborts, software resumes without popping A's record, and job B aborts. ``ERR_ADDR`` then shows B's address beside A's record.
      - low

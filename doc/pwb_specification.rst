@@ -127,24 +127,27 @@ With n1 = n0 + Z - 1, the fit test of angle a is
 
     slo = min(txr(a, n0, 0), txr(a, n0, Nx - 1)) + 32 n0 - t0
     klo = 16 floor(slo / 1024)
+    klo_c = max(klo, 0)
     dspan16 = max(x16(Nx - 1), 127 p16 - x16(0))
     dmax16 = min(a16(n1) - 1, dspan16)
     shi = max(txr(a, n1, 0), txr(a, n1, Nx - 1)) + rx64(n1, dmax16) - t0
     khi = (shi >>> 6) + 1
-    fit holds when khi - klo <= 511
+    fit holds when min(khi, Ns - 1) - klo_c <= 511
 
-Every tap reads k >= klo, because rx64(n, d16) >= 32 n and txr rises with n and is monotonic in c. Every tap that is inside its aperture at some row of the band reads k + 1 <= khi at every row of the band, because its position never falls. So the half holds every sample that an in-aperture tap reads. The fit test is monotonic in Z, so the largest Z is well defined and any search that finds it is correct.
+klo_c is the first sample of the band's half, and min(khi, Ns - 1) is the last recorded sample that the band can read. The test counts only the recorded samples, because a tap reads zero for every other sample. When khi < 0 or klo >= Ns, the band reads no recorded sample, the difference is negative and the fit holds. When Ns <= 512, the fit holds for every band, so only the accumulator limits Z.
+
+Every tap reads k >= klo, because rx64(n, d16) >= 32 n and txr rises with n and is monotonic in c. Every tap that is inside its aperture at some row of the band reads k + 1 <= khi at every row of the band, because its position never falls. A recorded sample that such a tap reads therefore lies in klo_c to min(khi, Ns - 1), which the fit test keeps within klo_c to klo_c + 511. So the half holds every recorded sample that an in-aperture tap reads. Such a tap may also read samples below 0 or above Ns - 1 that lie outside the half. Their words hold other samples or old data, and the tap uses zero for them. klo_c depends only on n0 and khi never falls as n1 rises, so the fit test is monotonic in Z, the largest Z is well defined and any search that finds it is correct.
 
 When Z = 1 fails for some band, a single row cannot fit the channel buffer, and the job is illegal with code ROW_FIT. The entry check runs the planner over every band of the job before any channel data is read, so such a job reads and writes nothing.
 
 Fills
 ~~~~~
 
-Band b of angle a is read into one half of the channel buffer. The half holds samples klo to klo + 511 of every channel. Sample k lives in word (k >>> 4) & 31 of its channel, at position k & 15 within the word. The fill reads, for every channel i, only the recorded samples
+Band b of angle a is read into one half of the channel buffer. The half holds samples klo_c to klo_c + 511 of every channel, with klo_c from the band planner. Sample k lives in word (k >>> 4) & 31 of its channel, at position k & 15 within the word. The fill reads, for every channel i, only the recorded samples
 
-    k_start = max(klo, 0),   k_end = min(klo + 511, Ns - 1)
+    k_start = klo_c,   k_end = min(klo_c + 511, Ns - 1)
 
-at bytes ch_base + a ch_angle_stride + i ch_line_stride + 2 k (k_start to k_end). When k_start > k_end the fill is empty. It reads nothing and still completes. The part of a word past k_end is written with zeros, and words that the fill does not write keep old data. A tap that reads a sample outside 0 to Ns - 1 uses zero whatever the buffer holds.
+at bytes ch_base + a ch_angle_stride + i ch_line_stride + 2 k (k_start to k_end). When klo < 0 the half starts at sample 0, not at klo. When k_start > k_end the fill is empty. It reads nothing and still completes. The part of a word past k_end is written with zeros, and words that the fill does not write keep old data. A tap that reads a sample outside 0 to Ns - 1 uses zero whatever the buffer holds.
 
 Output
 ~~~~~~
@@ -228,7 +231,7 @@ The sequencer holds the job configuration (``cfg``, fields ``ILL_PWB_CFG_*``, an
      - One 256-bit word of 16 samples, sample k & 15 in bits 16 (k & 15) + 15 to 16 (k & 15). Always accepted.
    * - seq to delay, seq to compound
      - ``pass_valid``, ``pass_ready``, ``pass_data`` (``ILL_PWB_PD_*``); ``cpass_valid``, ``cpass_ready``, ``cpass_data``
-     - One pass, in order, to each unit: tx(a, n0, c) and tx(a, n0, c + q) with 16 fractional bits, row_a, first row n0, rows Z, x16(c), lane 1 valid, half, klo, pass index, first angle, last angle, last pass of its half's band and angle, last pass of the job.
+     - One pass, in order, to each unit: tx(a, n0, c) and tx(a, n0, c + q) with 16 fractional bits, row_a, first row n0, rows Z, x16(c), lane 1 valid, half, klo_c, pass index, first angle, last angle, last pass of its half's band and angle, last pass of the job.
    * - seq to taps
      - ``half_filled[1:0]``
      - Level per half: its fill is complete and the taps may read it.
@@ -280,7 +283,7 @@ The checkers assert these in simulation:
 
 - Every output pixel is written exactly once, and no byte outside the output lines is written.
 - No read leaves a channel's recorded samples: every read burst lies within the 16-byte beats that hold bytes of samples k_start to k_end of one channel.
-- No tap of a valid lane inside its aperture reads a sample outside its half's klo to klo + 511.
+- No tap of a valid lane inside its aperture needs a word that holds a recorded sample but lies outside its half's klo_c to klo_c + 511.
 - Every receive value equals rx64(n, d16).
 - No accumulator word is written twice by one angle of a band.
 - Updates of one accumulator entry happen in angle order.
