@@ -84,10 +84,8 @@ module ill_gate_peak_stub;
   logic peak_pop = 1'b0;
 endmodule
 
-bind ill_ste_peak ill_gate_peak_stub u_peak_checker ();
-
-`ifdef ILL_TB_BMODE
-bind ill_ste_bmode ill_gate_known_check u_known_check (.*);
-`else
-bind ill_ste_rf ill_gate_known_check u_known_check (.*);
-`endif
+// Bind by instance path
+// Both checks are bound to the instances that the tests read, not to module
+// names, because a netlist may rename a kept module or give it a suffix.
+bind tb.u_dut.u_top.u_peak ill_gate_peak_stub u_peak_checker ();
+bind tb.u_dut ill_gate_known_check u_known_check (.*);
