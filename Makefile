@@ -155,16 +155,34 @@ equiv-units-%:
 equiv-%:
 	$(call EQUIV_UNITS_RUN,ill_ste_$*,rtl/ill_ste_$*.f,$(BUILD)/pnr/$*/results/asap7/ill_ste_$*/base/6_final.v,$(BUILD)/synth/$*/stages,$(BUILD)/equiv/$*)
 
+# Gate-level smoke test from unknown values
+# gate-<build> runs the routed netlist of make pnr, the one that is taped out,
+# and gate-synth-<build> the synthesized netlist of make synth. Each runs the
+# smoke test with the cell models and no timing, and checks that the control
+# outputs are known on every cycle after reset.
+GATE_ROUTED = $(BUILD)/pnr/$(1)/results/asap7/ill_ste_$(1)/base/6_final.v
+GATE_SYNTH = $(BUILD)/synth/$(1)/ill_ste_$(1).v
+
 gate-%:
-	@mkdir -p $(BUILD)/gate
-	@echo "gate: smoke test of the synthesized ill_ste_$*, log in $(BUILD)/gate/$*.log"
-	@test -f $(BUILD)/synth/$*/ill_ste_$*.v || { echo "gate: FAIL, run make synth first"; exit 1; }
-	$(GATE_SIM) $(BUILD)/synth/$*/ill_ste_$*.v $(MODEL_SRC) --top tb --seed 1 +SEED=1 \
-	  $(if $(filter bmode,$*),-DILL_TB_BMODE) +TEST=smoke >$(BUILD)/gate/$*.log 2>&1 || \
-	  { tail -20 $(BUILD)/gate/$*.log; echo "gate: FAIL, ill_ste_$*"; exit 1; }
-	@grep "^gate: \|^smoke: seed" $(BUILD)/gate/$*.log
-	@grep -q "^smoke: seed .*, PASS" $(BUILD)/gate/$*.log || \
-	  { echo "gate: FAIL, ill_ste_$* did not pass the smoke test"; exit 1; }
-	@grep -q "^gate: control outputs known on all" $(BUILD)/gate/$*.log || \
-	  { echo "gate: FAIL, ill_ste_$* printed no verdict on its control outputs"; exit 1; }
-	@echo "gate: PASS, ill_ste_$*"
+	$(call GATE_CHECK,$*,routed,$(call GATE_ROUTED,$*),$(BUILD)/gate/$*.log,pnr)
+
+gate-synth-%:
+	$(call GATE_CHECK,$*,synthesized,$(call GATE_SYNTH,$*),$(BUILD)/gate/synth-$*.log,synth)
+
+# $(call GATE_CHECK,build,kind of netlist,netlist,log,target that writes the netlist)
+define GATE_CHECK
+@mkdir -p $(BUILD)/gate
+@echo "gate: smoke test of the $(2) ill_ste_$(1), log in $(4)"
+@test -f $(3) || { echo "gate: FAIL, no $(2) netlist $(3), run make $(5) first"; exit 1; }
+start=$$(date +%s); \
+$(GATE_SIM) $(3) $(MODEL_SRC) --top tb --seed 1 +SEED=1 \
+  $(if $(filter bmode,$(1)),-DILL_TB_BMODE) +TEST=smoke >$(4) 2>&1 || \
+  { tail -20 $(4); echo "gate: FAIL, $(2) ill_ste_$(1)"; exit 1; }; \
+echo "gate: $(2) ill_ste_$(1) ran in $$(( $$(date +%s) - start )) s"
+@grep "^gate: \|^smoke: seed\|smoke: JOB_CYCLES" $(4)
+@grep -q "^smoke: seed .*, PASS" $(4) || \
+  { echo "gate: FAIL, $(2) ill_ste_$(1) did not pass the smoke test"; exit 1; }
+@grep -q "^gate: control outputs known on all" $(4) || \
+  { echo "gate: FAIL, $(2) ill_ste_$(1) printed no verdict on its control outputs"; exit 1; }
+@echo "gate: PASS, $(2) ill_ste_$(1)"
+endef
