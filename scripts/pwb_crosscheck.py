@@ -108,7 +108,13 @@ def receive64(radicand):
     return np.where(root == 0, 0, 4 * root + count - 2)
 
 
-def beamform_fixed(job, data):
+def outside_half(k, first, samples):
+    # The word of sample k holds a recorded sample and lies outside the half from first
+    word = 16 * (k >> 4)
+    return (word <= samples - 1) & (word + 15 >= 0) & ((word < first) | (word > first + 511))
+
+
+def beamform_fixed(job, data, halves):
     rows = np.arange(job["first_row"], job["first_row"] + job["rows"], dtype=np.int64)
     elements = np.arange(CHANNELS, dtype=np.int64)
     samples = job["samples"]
@@ -117,11 +123,13 @@ def beamform_fixed(job, data):
     slope = 65536 // job["fnum16"]
     aperture = np.maximum(job["amin"] * job["pitch16"], (rows * slope) // 1024)
     weights = np.append(job["apod"], 0.0).astype(np.int64)
+    outside = 0
 
     for a in range(job["angles"]):
         base = a * job["angle_stride"] // 2
         lines = np.stack([data[base + i * job["line_stride"] // 2:][:samples] for i in range(CHANNELS)])
         padded = np.concatenate([lines, np.zeros((CHANNELS, 1))], axis=1).astype(np.int64)
+        first = halves[a][:, None]
         for c in range(job["columns"]):
             x16 = job["x_first16"] + c * job["pitch16"] // job["q"]
             offset = x16 - elements * job["pitch16"]
@@ -138,6 +146,8 @@ def beamform_fixed(job, data):
             fraction = position & 63
             v0 = np.where((k >= 0) & (k < samples), padded[elements[None, :], np.clip(k, 0, samples)], 0)
             v1 = np.where((k + 1 >= 0) & (k + 1 < samples), padded[elements[None, :], np.clip(k + 1, 0, samples)], 0)
+            inside = index < APOD_ENTRIES
+            outside += int((inside & (outside_half(k, first, samples) | outside_half(k + 1, first, samples))).sum())
             interpolated = v0 + (((v1 - v0) * fraction + 32) >> 6)
             total = (weight * interpolated).sum(axis=1)
             accumulator[c] += (total + (1 << (6 + bits))) >> (7 + bits)
@@ -145,7 +155,7 @@ def beamform_fixed(job, data):
     shift = job["shift"]
     shifted = (accumulator + ((1 << shift) >> 1)) >> shift
     output = np.clip(shifted, -32768, 32767)
-    return output, int((output != shifted).sum())
+    return output, int((output != shifted).sum()), outside
 
 
 def plan(job):
@@ -171,13 +181,16 @@ def plan(job):
     def aperture(n):
         return max(job["amin"] * job["pitch16"], (n * slope) // 1024)
 
+    # Count only the recorded samples, from a half that starts at sample 0 or later
     def fit(a, n0, n1):
         low = min(txr(a, n0, 0), txr(a, n0, last)) + 32 * n0 - job["t0"]
         klo = 16 * (low // 1024)
+        first = max(klo, 0)
         span = max(x16(last), 127 * job["pitch16"] - x16(0))
         reach = min(aperture(n1) - 1, span)
         high = max(txr(a, n1, 0), txr(a, n1, last)) + rx64(n1, reach) - job["t0"]
-        return (high >> 6) + 1 - klo <= 511, klo
+        khi = (high >> 6) + 1
+        return min(khi, job["samples"] - 1) - first <= 511, (klo, first, min(first + 511, job["samples"] - 1))
 
     bands = []
     n0 = job["first_row"]
@@ -215,23 +228,20 @@ def read_result(path):
             elif words[0] == "passes":
                 passes = int(words[1])
             elif words[0] == "band":
-                bands.append((int(words[1]), int(words[2]), [int(w) for w in words[3:]]))
+                numbers = [int(w) for w in words[3:]]
+                bands.append((int(words[1]), int(words[2]), [tuple(numbers[i:i + 3]) for i in range(0, len(numbers), 3)]))
     return saturated, passes, bands
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("folder", help="folder written by pwb_model_check --dump")
-    args = parser.parse_args()
-
-    job = read_descriptor(os.path.join(args.folder, "descriptor.bin"))
-    data = np.fromfile(os.path.join(args.folder, "channels.bin"), dtype="<i2").astype(np.float64)
-    model = np.fromfile(os.path.join(args.folder, "exact.bin"), dtype="<f8")
-    print(f"job: {job['angles']} angles, {job['columns']} x {job['rows']} pixels, q {job['q']}, "
-          f"pitch {job['pitch16']}/16, t0 {job['t0']}/64", flush=True)
+def check_job(folder):
+    job = read_descriptor(os.path.join(folder, "descriptor.bin"))
+    data = np.fromfile(os.path.join(folder, "channels.bin"), dtype="<i2").astype(np.float64)
+    model = np.fromfile(os.path.join(folder, "exact.bin"), dtype="<f8")
+    print(f"job {folder}: {job['angles']} angles, {job['columns']} x {job['rows']} pixels, q {job['q']}, "
+          f"pitch {job['pitch16']}/16, Ns {job['samples']}, t0 {job['t0']}/64", flush=True)
     if model.size != job["columns"] * job["rows"]:
         print(f"FAIL double path holds {model.size} pixels, expected {job['columns'] * job['rows']}")
-        return 1
+        return {"double path": False}
     model = model.reshape(job["columns"], job["rows"])
 
     print("double path", flush=True)
@@ -241,21 +251,49 @@ def main():
     print(f"double path: peak {peak:.3f}, max relative difference {difference:.3e}")
     checks = {"double path": peak > 0 and difference <= TOLERANCE}
 
-    print(f"fixed path, output shift {job['shift']}", flush=True)
-    fixed = np.fromfile(os.path.join(args.folder, "fixed.bin"), dtype="<i2").reshape(job["columns"], job["rows"])
-    output, saturated = beamform_fixed(job, data)
-    model_saturated, model_passes, model_bands = read_result(os.path.join(args.folder, "result.txt"))
-    mismatches = int((output != fixed).sum())
-    print(f"fixed path: {mismatches} pixels differ, saturated {saturated} here and {model_saturated} in the model")
-    checks["fixed path"] = mismatches == 0 and saturated == model_saturated
-
     print("band plan", flush=True)
     passes, bands = plan(job)
+    model_saturated, model_passes, model_bands = read_result(os.path.join(folder, "result.txt"))
     for band in bands or []:
-        print(f"  rows {band[0]} to {band[0] + band[1] - 1}, klo {band[2]}")
+        print(f"  rows {band[0]} to {band[0] + band[1] - 1}, klo, half start and fill end {band[2]}")
     checks["band plan"] = passes == model_passes and bands == model_bands
     print(f"band plan: {passes} passes and {len(bands or [])} bands here, "
           f"{model_passes} passes and {len(model_bands)} bands in the model")
+
+    # Each row's half start, from this plan
+    halves = np.zeros((job["angles"], job["rows"]), dtype=np.int64)
+    for row0, rows, fills in bands or []:
+        for a, (_, first, _) in enumerate(fills):
+            halves[a, row0 - job["first_row"]:row0 - job["first_row"] + rows] = first
+
+    print(f"fixed path, output shift {job['shift']}", flush=True)
+    fixed = np.fromfile(os.path.join(folder, "fixed.bin"), dtype="<i2").reshape(job["columns"], job["rows"])
+    output, saturated, outside = beamform_fixed(job, data, halves)
+    mismatches = int((output != fixed).sum())
+    print(f"fixed path: {mismatches} pixels differ, saturated {saturated} here and {model_saturated} in the model")
+    checks["fixed path"] = mismatches == 0 and saturated == model_saturated
+    print(f"half: {outside} in-aperture taps need a word of recorded samples outside their half")
+    checks["half holds the recorded samples"] = bands is not None and outside == 0
+    return checks
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("folder", help="folder written by pwb_model_check --dump, with a job in it and in "
+                                       "each of its subfolders")
+    args = parser.parse_args()
+
+    checks = {}
+    folders = [args.folder] + sorted(os.path.join(args.folder, name) for name in os.listdir(args.folder)
+                                     if os.path.isdir(os.path.join(args.folder, name)))
+    for folder in folders:
+        name = os.path.relpath(folder, args.folder)
+        if not os.path.isfile(os.path.join(folder, "descriptor.bin")):
+            print(f"FAIL {folder} holds no job")
+            checks[f"job, {name}"] = False
+            continue
+        for check, passed in check_job(folder).items():
+            checks[check if name == "." else f"{check}, {name}"] = passed
 
     print("receive rounding", flush=True)
     wrong, total = receive_rounding()

@@ -191,8 +191,9 @@ static int count_passes(const pwb_desc_t *d) {
   return passes;
 }
 
-/* Channel buffer fit of one angle over rows n0 to n1 */
-static int fits(const pwb_desc_t *d, int angle, int n0, int n1, int64_t *klo) {
+/* Bounds klo and khi of the samples that one angle reads over rows n0 to n1 */
+static void sample_bounds(const pwb_desc_t *d, int angle, int n0, int n1, int64_t *klo,
+                          int64_t *khi) {
   int last = d->columns - 1;
   int64_t slo = min64(pwb_txr(d, angle, n0, 0), pwb_txr(d, angle, n0, last)) + 32 * (int64_t)n0 -
                 d->t0;
@@ -201,8 +202,17 @@ static int fits(const pwb_desc_t *d, int angle, int n0, int n1, int64_t *klo) {
   int64_t dmax16 = min64(pwb_aperture16(d, n1) - 1, span16);
   int64_t shi = max64(pwb_txr(d, angle, n1, 0), pwb_txr(d, angle, n1, last)) +
                 pwb_rx64(n1, dmax16) - d->t0;
-  int64_t khi = asr(shi, 6) + 1;
-  return khi - *klo <= PWB_HALF_SAMPLES - 1;
+  *khi = asr(shi, 6) + 1;
+}
+
+/* First sample of a band's half */
+static int64_t half_first(int64_t klo) { return max64(klo, 0); }
+
+/* Channel buffer fit of one angle over rows n0 to n1, counting recorded samples only */
+static int fits(const pwb_desc_t *d, int angle, int n0, int n1, int64_t *klo) {
+  int64_t khi;
+  sample_bounds(d, angle, n0, n1, klo, &khi);
+  return min64(khi, d->samples - 1) - half_first(*klo) <= PWB_HALF_SAMPLES - 1;
 }
 
 static int fits_all(const pwb_desc_t *d, int n0, int n1) {
@@ -253,8 +263,9 @@ static int plan_bands(const pwb_desc_t *d, pwb_plan_t *plan) {
       band->rows = good;
       for (int a = 0; a < d->angles; a++) {
         fits(d, a, n0, n0 + good - 1, &band->klo[a]);
-        band->k_start[a] = max64(band->klo[a], 0);
-        band->k_end[a] = min64(band->klo[a] + PWB_HALF_SAMPLES - 1, d->samples - 1);
+        band->klo_c[a] = half_first(band->klo[a]);
+        band->k_start[a] = band->klo_c[a];
+        band->k_end[a] = min64(band->klo_c[a] + PWB_HALF_SAMPLES - 1, d->samples - 1);
       }
     }
     count++;
@@ -358,6 +369,13 @@ static int sample(const int16_t *line, int samples, int64_t k) {
   return k >= 0 && k < samples ? line[k] : 0;
 }
 
+/* The word of sample k holds a recorded sample and lies outside the half from klo_c */
+static int word_outside_half(int64_t klo_c, int samples, int64_t k) {
+  int64_t first = 16 * asr(k, 4);
+  int recorded = first <= samples - 1 && first + 15 >= 0;
+  return recorded && (first < klo_c || first > klo_c + PWB_HALF_SAMPLES - 1);
+}
+
 typedef struct {
   int64_t rx64;
   double rx_exact;
@@ -411,7 +429,7 @@ int pwb_model_run(const uint8_t image[PWB_DESC_BYTES], const pwb_memory_t *memor
     load_angle(d, memory, a, bytes, data);
     for (int r = 0; r < d->rows; r++) {
       int n = d->first_row + r;
-      int64_t klo = result->plan.band[band_of_row[r]].klo[a];
+      int64_t klo_c = result->plan.band[band_of_row[r]].klo_c[a];
       int64_t aperture16 = pwb_aperture16(d, n);
 
       /* Receive terms of every offset x16(c) - i p16 */
@@ -441,7 +459,8 @@ int pwb_model_run(const uint8_t image[PWB_DESC_BYTES], const pwb_memory_t *memor
           int64_t s = txr + g->rx64 - d->t0;
           int64_t k = asr(s, 6);
           int64_t f = s - 64 * k;
-          if (k < klo || k + 1 > klo + PWB_HALF_SAMPLES - 1) {
+          if (word_outside_half(klo_c, d->samples, k) ||
+              word_outside_half(klo_c, d->samples, k + 1)) {
             result->outside_half++;
           }
           if (g->weight == 0) {

@@ -83,11 +83,12 @@ void pwb_desc_decode(const uint8_t image[PWB_DESC_BYTES], pwb_desc_t *desc);
 /* Reserved bits and words are written as zero */
 void pwb_desc_encode(const pwb_desc_t *desc, uint8_t image[PWB_DESC_BYTES]);
 
-/* One band: its rows, and per angle the fill's klo and recorded range */
+/* One band: its rows, and per angle the planner's klo, the half's first sample and the fill */
 typedef struct {
   int row0;
   int rows;
   int64_t klo[PWB_ANGLES_MAX];
+  int64_t klo_c[PWB_ANGLES_MAX]; /* max(klo, 0) */
   int64_t k_start[PWB_ANGLES_MAX];
   int64_t k_end[PWB_ANGLES_MAX]; /* below k_start for an empty fill */
 } pwb_band_t;
@@ -115,7 +116,7 @@ typedef struct {
   int16_t *out;
   int32_t *acc;
   double *exact; /* double path accumulator when asked for */
-  /* In-aperture taps that read outside their band's half, never expected */
+  /* In-aperture taps that need a word of recorded samples outside their band's half, never expected */
   long outside_half;
 } pwb_result_t;
 

@@ -1,8 +1,12 @@
 /* Beamformer model accuracy check */
+#define _POSIX_C_SOURCE 200809L
+
+#include <errno.h>
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <sys/stat.h>
 
 #include "ill_pwb_chan.h"
 #include "ill_pwb_model.h"
@@ -323,8 +327,9 @@ static void dump_case(const job_t *job, const char *folder) {
     length += snprintf(summary + length, sizeof(summary) - (size_t)length, "band %d %d", band->row0,
                        band->rows);
     for (int a = 0; a < job->angles; a++) {
-      length += snprintf(summary + length, sizeof(summary) - (size_t)length, " %lld",
-                         (long long)band->klo[a]);
+      length += snprintf(summary + length, sizeof(summary) - (size_t)length, " %lld %lld %lld",
+                         (long long)band->klo[a], (long long)band->klo_c[a],
+                         (long long)band->k_end[a]);
     }
     length += snprintf(summary + length, sizeof(summary) - (size_t)length, "\n");
   }
@@ -410,6 +415,17 @@ static void entry_cases(void) {
     pwb_plan_free(&plan);
   }
 
+  /* The job that no half holds fits once Ns is 512 */
+  pwb_desc_t short_lines = d[12];
+  short_lines.samples = 512;
+  pwb_plan_t plan;
+  int fitted = pwb_entry_check(&short_lines, &plan);
+  if (fitted != PWB_CODE_DONE) {
+    printf("  FAIL the ROW_FIT case with Ns 512 returned code %d\n", fitted);
+    wrong++;
+  }
+  pwb_plan_free(&plan);
+
   /* Every rule broken at once reports the lowest */
   pwb_desc_t all = d[12];
   all.angles = 0;
@@ -418,6 +434,81 @@ static void entry_cases(void) {
   if (got != PWB_CODE_ANGLES) {
     printf("  FAIL several broken rules returned code %d\n", got);
     wrong++;
+  }
+  printf("  %s\n", wrong ? "FAIL" : "PASS");
+  failures += wrong;
+}
+
+/* One angle at 45 degrees over the widest aperture, the review's B8 geometry */
+static pwb_desc_t clipped_job(int samples, int t0, int rows) {
+  pwb_desc_t d;
+  pwb_tx_fields_t fields;
+  memset(&d, 0, sizeof(d));
+  d.angles = 1;
+  d.q = 1;
+  d.ch_base = CH_BASE;
+  d.ch_line_stride = 2u * (uint32_t)samples;
+  d.ch_angle_stride = 128u * d.ch_line_stride;
+  d.samples = samples;
+  d.t0 = t0;
+  d.pitch16 = 64;
+  d.columns = 128;
+  d.rows = rows;
+  d.fnum16 = 8;
+  d.amin = 64;
+  d.out_base = OUT_BASE;
+  d.out_stride = 2u * (uint32_t)rows;
+  hann_apodization(d.apod);
+  pwb_chan_tx_fields(45.0, 64, 1, 0, &fields);
+  d.origin[0] = fields.origin;
+  d.row_a[0] = fields.row;
+  d.col_a[0] = fields.column;
+  return d;
+}
+
+/* The fit test counts recorded samples only, at both ends of the half */
+static void clipped_fit_cases(void) {
+  typedef struct {
+    const char *name;
+    pwb_desc_t desc;
+    int code;
+    int64_t klo;
+    int64_t k_end;
+  } clipped_case_t;
+  const clipped_case_t cases[] = {
+      {"B8, Ns 512 cuts khi 616 to 511", clipped_job(512, 0, 16), 0, 0, 511},
+      {"B8 with Ns 513, one sample over", clipped_job(513, 0, 16), 12, 0, 0},
+      {"klo -112 starts the half at 0, khi 511", clipped_job(2048, 7013, 16), 0, -112, 511},
+      {"klo -112 with khi 512, one sample over", clipped_job(2048, 7012, 16), 12, 0, 0},
+  };
+
+  printf("clipped fit: jobs at the edge of one half, counting recorded samples only\n");
+  int wrong = 0;
+  for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    pwb_plan_t plan;
+    const clipped_case_t *c = &cases[i];
+    int got = pwb_entry_check(&c->desc, &plan);
+    printf("  %s: code %d", c->name, got);
+    if (got == PWB_CODE_DONE) {
+      const pwb_band_t *band = &plan.band[0];
+      printf(", %d bands, first band %d rows, klo %lld, half from %lld, fill %lld to %lld", plan.count,
+             band->rows, (long long)band->klo[0], (long long)band->klo_c[0],
+             (long long)band->k_start[0], (long long)band->k_end[0]);
+    }
+    printf("\n");
+    int64_t first = c->klo > 0 ? c->klo : 0;
+    if (got != c->code) {
+      printf("  FAIL expected code %d\n", c->code);
+      wrong++;
+    } else if (got == PWB_CODE_DONE &&
+               (plan.count != 1 || plan.band[0].klo[0] != c->klo ||
+                plan.band[0].klo_c[0] != first || plan.band[0].k_start[0] != first ||
+                plan.band[0].k_end[0] != c->k_end)) {
+      printf("  FAIL expected one band with klo %lld and a half and fill from %lld to %lld\n",
+             (long long)c->klo, (long long)first, (long long)c->k_end);
+      wrong++;
+    }
+    pwb_plan_free(&plan);
   }
   printf("  %s\n", wrong ? "FAIL" : "PASS");
   failures += wrong;
@@ -461,6 +552,7 @@ int main(int argc, char **argv) {
   }
 
   entry_cases();
+  clipped_fit_cases();
 
   /* Speckle accuracy */
   job_t job = reference_job("1angle_p4", 1, 4.0);
@@ -507,6 +599,27 @@ int main(int argc, char **argv) {
     job.targets = few;
     job.target_count = 2;
     dump_case(&job, dump);
+
+    /* A half that starts at sample 0 above a negative klo, and fills cut at Ns - 1 */
+    char folder[1024];
+    snprintf(folder, sizeof(folder), "%s/clipped", dump);
+    if (mkdir(folder, 0777) != 0 && errno != EEXIST) {
+      printf("  cannot make %s\n", folder);
+      failures++;
+    } else {
+      job = reference_job("clipped", 1, 4.0);
+      job.theta[0] = 45.0;
+      job.pitch16 = 64;
+      job.columns = 96;
+      job.first_row = 0;
+      job.rows = 400;
+      job.samples = 600;
+      job.t0 = 4000;
+      job.fnum16 = 8;
+      job.amin = 64;
+      job.speckle = 300;
+      dump_case(&job, folder);
+    }
   }
 
   printf("pwb_model_check: %d targets met, %d missed, %d internal failures\n", targets_met,
