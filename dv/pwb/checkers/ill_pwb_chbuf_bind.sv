@@ -1,8 +1,10 @@
 // Channel buffer checker bind
 
+`include "ill_pwb_defs.vh"
+
 // The checker sits in the top level to see the half ownership, the pass
-// descriptors that carry each half's first sample, and the words the tap
-// array's window stage needs
+// descriptors that carry each half's first sample, the recording length and
+// the words the tap array's window stage needs
 bind ill_pwb_top ill_pwb_chbuf_checker u_chbuf_checker (
     .aclk(aclk),
     .aresetn(aresetn),
@@ -16,6 +18,7 @@ bind ill_pwb_top ill_pwb_chbuf_checker u_chbuf_checker (
     .rd_addr(rd_addr),
     .half_filled(half_filled),
     .half_release(half_release),
+    .samples(cfg[`ILL_PWB_CFG_SAMPLES]),
     .pass_valid(pass_valid),
     .pass_ready(pass_ready),
     .pass_data(pass_data),

@@ -16,6 +16,10 @@ module ill_pwb_chbuf_checker (
     input logic [1:0] half_filled,
     input logic [1:0] half_release,
 
+    // Samples per channel. Without it, every word from sample 0 up counts as
+    // recorded.
+    input logic [`ILL_PWB_SAMPLES_W-1:0] samples = `ILL_PWB_MAX_SAMPLES,
+
     // Passes in the order the array runs them, for the window each half holds
     input logic pass_valid,
     input logic pass_ready,
@@ -35,6 +39,7 @@ module ill_pwb_chbuf_checker (
   localparam int HALF_WORDS = `ILL_PWB_CHAN_WORDS;
   localparam int KIDX_W = `ILL_PWB_KIDX_W;
   localparam int SAMPLE_BITS = $clog2(`ILL_PWB_WORD_SAMPLES);
+  localparam int WORD_SAMPLES = `ILL_PWB_WORD_SAMPLES;
   localparam int PASSES_HELD = 16;
 
   logic [BANKS-1:0] written;
@@ -73,12 +78,16 @@ module ill_pwb_chbuf_checker (
     end
   end
 
-  // Find needed words outside the half: a word below the first, or past the last
+  // Find needed words outside the half that hold a recorded sample. The
+  // taps read zero for the other samples, whatever word they fetch.
   function automatic logic word_outside(input logic signed [WORD_W-1:0] word,
-                                        input logic signed [KIDX_W-1:0] klo);
+                                        input logic signed [KIDX_W-1:0] klo,
+                                        input logic [`ILL_PWB_SAMPLES_W-1:0] length);
     logic signed [WORD_W:0] offset;
-    offset = {word[WORD_W-1], word} - {klo[KIDX_W-1], klo[KIDX_W-1:SAMPLE_BITS]};
-    return (offset < 0) || (offset >= HALF_WORDS);
+    logic recorded;
+    offset   = {word[WORD_W-1], word} - {klo[KIDX_W-1], klo[KIDX_W-1:SAMPLE_BITS]};
+    recorded = (word >= 0) && (int'(word) * WORD_SAMPLES < int'(length));
+    return recorded && ((offset < 0) || (offset >= HALF_WORDS));
   endfunction
 
   logic [CHANNELS-1:0] outside;
@@ -95,8 +104,8 @@ module ill_pwb_chbuf_checker (
     for (int channel = 0; channel < CHANNELS; channel++) begin
       logic signed [WORD_W-1:0] word;
       word = row_target[channel*WORD_W+:WORD_W];
-      outside[channel] = (row_need[2*channel] && word_outside(word, klo_reg)) ||
-          (row_need[2*channel+1] && word_outside(word + 1'b1, klo_reg));
+      outside[channel] = (row_need[2*channel] && word_outside(word, klo_reg, samples)) ||
+          (row_need[2*channel+1] && word_outside(word + 1'b1, klo_reg, samples));
     end
   end
 
@@ -130,9 +139,14 @@ module ill_pwb_chbuf_checker (
   assert property (row_start |-> pass_read_reg != pass_write_reg)
   else $error("channel buffer: a pass started with no pass descriptor issued for it");
 
-  // Every in-aperture tap reads within its half's samples klo to klo + 511
+  // Every in-aperture tap reads its recorded samples within its half's
+  // samples klo_c to klo_c + 511
   taps_in_half :
   assert property (row_go && klo_known_reg |-> outside == '0)
-  else $error("channel buffer: in-aperture taps of channels %h read outside their half", outside);
+  else
+    $error(
+        "channel buffer: in-aperture taps of channels %h read recorded samples outside their half",
+        outside
+    );
 
 endmodule

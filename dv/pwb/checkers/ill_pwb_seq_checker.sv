@@ -50,6 +50,7 @@ module ill_pwb_seq_checker (
   localparam ACC_WORDS_W = `ILL_PWB_PASS_W + `ILL_PWB_ROWS_W;
   localparam [ACC_WORDS_W-1:0] ACC_DEPTH = `ILL_PWB_ACC_DEPTH;
   localparam [ACC_WORDS_W-1:0] WORD_ROUND = `ILL_PWB_ACC_ROWS - 1;
+  localparam SAMPLE_BITS = $clog2(`ILL_PWB_WORD_SAMPLES);
 
   logic job_running_reg;
   logic abort_seen_reg;
@@ -259,6 +260,7 @@ module ill_pwb_seq_checker (
     logic [`ILL_PWB_ROWS_W-1:0] rows;
     logic [`ILL_PWB_ROW_W:0] band_end;
     logic [`ILL_PWB_ANGLE_W-1:0] angle;
+    logic signed [`ILL_PWB_KIDX_W-1:0] klo;
 
     assign data = stream_data[stream];
     assign half_last = data[`ILL_PWB_PD_HALF_LAST];
@@ -268,6 +270,7 @@ module ill_pwb_seq_checker (
     assign row0 = data[`ILL_PWB_PD_ROW0];
     assign rows = data[`ILL_PWB_PD_ROWS];
     assign band_end = row0 + rows - 1'b1;
+    assign klo = data[`ILL_PWB_PD_KLO];
 
     // Angle of this pass from the one before
     always_comb begin
@@ -311,6 +314,10 @@ module ill_pwb_seq_checker (
     pass_last_flag :
     assert property (@(posedge aclk) disable iff (!aresetn) stream_push[stream] |-> (half_last == (pass == pass_last)))
     else $error("%m: half-last flag on pass %0d", pass);
+
+    half_start :
+    assert property (@(posedge aclk) disable iff (!aresetn) stream_push[stream] |-> ((klo >= 0) && (klo[SAMPLE_BITS-1:0] == '0)))
+    else $error("%m: half starts at sample %0d, below sample 0 or inside a word", klo);
 
     first_band :
     assert property (@(posedge aclk) disable iff (!aresetn) (stream_push[stream] && !started_reg) |-> (first_angle && (row0 == row_first)))
