@@ -311,6 +311,7 @@ module ill_pwb_seq (
       .amin16(amin16),
       .span16(span16),
       .t0(t0),
+      .samples(samples),
       .angle_fields(angle_fields),
       .done(plan_done),
       .fail(plan_fail),

@@ -139,19 +139,19 @@ module ill_pwb_seq_order (
     lane1_limit_reg <= {2'b00, column_last} - (q2 ? 10'd2 : 10'd1);
   end
 
-  // Fill range of the entry: samples klo to klo + 511 that exist
+  // Fill range of the entry: samples klo_c to klo_c + 511 that exist. The
+  // planner clips klo_c at sample 0.
   wire [`ILL_PWB_PE_W-1:0] entry = s_entry_data;
   wire [KLO_W-1:0] entry_klo = entry[`ILL_PWB_PE_KLO];
   wire [KLO_W-1:0] entry_top = entry_klo + HALF_SAMPLES;
   wire [KLO_W-1:0] samples_wide = {{(KLO_W - KSTART_W) {1'b0}}, samples};
-  wire entry_klo_below = entry_klo[KLO_W-1];
-  wire entry_top_beyond = ($signed(entry_top) > $signed(samples_wide));
+  wire entry_top_beyond = (entry_top > samples_wide);
   wire fill_take = (fill_state_reg == FILL_TAKE) && s_entry_valid;
 
   always @(posedge aclk) begin
     if (fill_take) begin
       fill_entry_reg <= entry;
-      k_start_reg <= entry_klo_below ? {KLO_W{1'b0}} : entry_klo;
+      k_start_reg <= entry_klo;
       k_stop_reg <= entry_top_beyond ? samples_wide : entry_top;
       if (entry[`ILL_PWB_PE_FIRST_ANGLE]) begin
         angle_base_reg <= ch_base;
@@ -163,7 +163,7 @@ module ill_pwb_seq_order (
 
   // Address of sample k_start of channel 0, and the count
   wire [COUNT_W-1:0] fill_count = k_stop_reg[COUNT_W-1:0] - k_start_reg[COUNT_W-1:0];
-  wire fill_empty = ($signed(k_stop_reg) <= $signed(k_start_reg));
+  wire fill_empty = (k_stop_reg <= k_start_reg);
   wire [ADDR_W-1:0] k_start_bytes = {
     {(ADDR_W - KSTART_W - 1) {1'b0}}, k_start_reg[KSTART_W-1:0], 1'b0
   };

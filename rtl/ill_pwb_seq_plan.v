@@ -19,6 +19,7 @@ module ill_pwb_seq_plan (
     input wire [`ILL_PWB_AMIN16_W-1:0] amin16,
     input wire [`ILL_PWB_XPOS_W-1:0] span16,
     input wire [`ILL_PWB_T0_W-1:0] t0,
+    input wire [`ILL_PWB_SAMPLES_W-1:0] samples,
     input wire [`ILL_PWB_ANGLE_BUS_W-1:0] angle_fields,
 
     // Whole plan
@@ -51,7 +52,10 @@ module ill_pwb_seq_plan (
   localparam LOW_W = TXR_W + 1;
   localparam BLOCK_SHIFT = 10;
   localparam BLOCK_W = LOW_W - BLOCK_SHIFT;
+  localparam CLIPPED_W = BLOCK_W - 1;
   localparam KLO_SHIFT = 4;
+  localparam SAMPLES_W = `ILL_PWB_SAMPLES_W;
+  localparam REACH_W = BLOCK_W + KLO_SHIFT;
   localparam MARGIN_W = 29;
   localparam SLOPE_PRODUCT_W = ROW_W + `ILL_PWB_SLOPE_W;
   localparam APERTURE_W = SLOPE_PRODUCT_W - BLOCK_SHIFT;
@@ -77,6 +81,7 @@ module ill_pwb_seq_plan (
   localparam [MARGIN_W-1:0] HALF_MARGIN = 64 * (`ILL_PWB_HALF_SAMPLES - 1);
   localparam [TX_W-1:0] TX_HALF = 1 << (`ILL_PWB_TX_FRAC - 1);
   localparam [MARGIN_W-1:0] MARGIN_MAX = {1'b0, {(MARGIN_W - 1) {1'b1}}};
+  localparam [SAMPLES_W:0] HALF_SAMPLES = `ILL_PWB_HALF_SAMPLES;
 
   // Quarter-step rounding of the root: 64 e against 16 r or 48 r plus 1 or 9
   localparam [ROUND_W-1:0] QUARTER_NEAR = 1;
@@ -121,7 +126,10 @@ module ill_pwb_seq_plan (
   reg [ANGLE_W-1:0] issue_angle_reg;
   reg [COUNT_W-1:0] fit_left_reg;
   reg emit_busy_reg;
-  reg [BLOCK_W-1:0] block_reg[0:`ILL_PWB_MAX_ANGLES-1];
+  reg [CLIPPED_W-1:0] block_reg[0:`ILL_PWB_MAX_ANGLES-1];
+  reg [`ILL_PWB_MAX_ANGLES-1:0] reaches_end_reg;
+  reg short_recording_reg;
+  reg [SAMPLES_W:0] end_start_reg;
 
   // Plan totals
   reg [`ILL_PWB_BANDS_W-1:0] bands_reg;
@@ -159,7 +167,11 @@ module ill_pwb_seq_plan (
   reg [KIND_W-1:0] tx_kind_reg;
   reg [ANGLE_W-1:0] tx_angle_reg;
   reg [TX_W-1:0] tx_reg;
+  reg low_valid_reg;
+  reg [ANGLE_W-1:0] low_angle_reg;
+  reg [BLOCK_W-1:0] low_block_reg;
   reg margin_valid_reg;
+  reg margin_open_reg;
   reg [MARGIN_W-1:0] margin_reg;
   reg [MARGIN_W-1:0] margin_min_reg;
   reg [MARGIN_W-1:0] t0_margin_reg;
@@ -280,6 +292,7 @@ module ill_pwb_seq_plan (
   wire [  ROWS_W-1:0] band_top = (rows_left < band_limit) ? rows_left : band_limit;
   wire [OFFSET_W-1:0] row0_offset = {{(OFFSET_W - ROW_W - 5) {1'b0}}, row0_reg, 5'd0};
   wire [OFFSET_W-1:0] t0_wide = {{(OFFSET_W - `ILL_PWB_T0_W) {1'b0}}, t0};
+  wire [ SAMPLES_W:0] samples_wide = {1'b0, samples};
 
   always @(posedge aclk) begin
     if (start) begin
@@ -303,6 +316,8 @@ module ill_pwb_seq_plan (
       row0_before_reg <= row0_reg - 1'b1;
       low_offset_reg <= row0_offset - t0_wide;
       t0_margin_reg <= HALF_MARGIN + {{(MARGIN_W - `ILL_PWB_T0_W) {1'b0}}, t0};
+      short_recording_reg <= (samples_wide <= HALF_SAMPLES);
+      end_start_reg <= samples_wide - HALF_SAMPLES;
     end else if (state_reg == STATE_DECIDE) begin
       if (fits) begin
         good_reg <= middle_reg;
@@ -495,28 +510,53 @@ module ill_pwb_seq_plan (
   // verilator lint_off UNUSEDSIGNAL
   wire [LOW_W-1:0] low_sum = txr_wide + offset_wide;
   // verilator lint_on UNUSEDSIGNAL
-  wire [BLOCK_W-1:0] tx_block = block_reg[tx_angle_reg];
+  wire [CLIPPED_W-1:0] tx_block = block_reg[tx_angle_reg];
   wire [MARGIN_W-1:0] block_wide = {
-    {(MARGIN_W - BLOCK_W - BLOCK_SHIFT) {tx_block[BLOCK_W-1]}}, tx_block, {BLOCK_SHIFT{1'b0}}
+    {(MARGIN_W - CLIPPED_W - BLOCK_SHIFT) {1'b0}}, tx_block, {BLOCK_SHIFT{1'b0}}
   };
   wire [MARGIN_W-1:0] txr_margin = {{(MARGIN_W - TXR_W) {txr[TXR_W-1]}}, txr};
   wire [`ILL_PWB_KIDX_W-1:0] tx_klo = {
-    {(`ILL_PWB_KIDX_W - BLOCK_W - KLO_SHIFT) {tx_block[BLOCK_W-1]}}, tx_block, {KLO_SHIFT{1'b0}}
+    {(`ILL_PWB_KIDX_W - CLIPPED_W - KLO_SHIFT) {1'b0}}, tx_block, {KLO_SHIFT{1'b0}}
   };
   wire tx_low = tx_valid_reg && (tx_kind_reg == KIND_LOW);
   wire tx_fit = tx_valid_reg && (tx_kind_reg == KIND_FIT);
   wire tx_emit = tx_valid_reg && (tx_kind_reg == KIND_EMIT);
 
-  // Keep the lowest sample of each angle's band in blocks of 1024 T/64
+  // Take the lowest sample of each angle's band in blocks of 1024 T/64
   always @(posedge aclk) begin
-    if (tx_low) begin
-      block_reg[tx_angle_reg] <= low_sum[LOW_W-1:BLOCK_SHIFT];
+    if (!aresetn || flush) begin
+      low_valid_reg <= 1'b0;
+    end else begin
+      low_valid_reg <= tx_low;
     end
   end
 
-  // Take the smallest margin over the angles. With klo = 16 floor(slo / 1024),
-  // khi - klo <= 511 is 4 rx < 1024 floor(slo / 1024) + 64 x 511 + t0 - txr(n1),
-  // so one root serves every angle.
+  always @(posedge aclk) begin
+    low_angle_reg <= tx_angle_reg;
+    low_block_reg <= low_sum[LOW_W-1:BLOCK_SHIFT];
+  end
+
+  // Clip the block at sample 0 and mark the halves that reach sample Ns - 1.
+  // Such an angle fits whatever its highest sample, since a tap reads zero
+  // past the recording.
+  wire low_below = low_block_reg[BLOCK_W-1];
+  wire [REACH_W-1:0] low_reach = {low_block_reg, {KLO_SHIFT{1'b0}}};
+  wire [REACH_W-1:0] end_start_wide = {
+    {(REACH_W - SAMPLES_W - 1) {end_start_reg[SAMPLES_W]}}, end_start_reg
+  };
+  wire low_reaches_end = short_recording_reg || ($signed(low_reach) >= $signed(end_start_wide));
+
+  always @(posedge aclk) begin
+    if (low_valid_reg) begin
+      block_reg[low_angle_reg] <= low_below ? {CLIPPED_W{1'b0}} : low_block_reg[CLIPPED_W-1:0];
+      reaches_end_reg[low_angle_reg] <= low_reaches_end;
+    end
+  end
+
+  // Take the smallest margin over the angles whose half ends before the
+  // recording does. With klo_c = 16 max(floor(slo / 1024), 0), khi - klo_c
+  // <= 511 is 4 rx < 64 klo_c + 64 x 511 + t0 - txr(n1), so one root serves
+  // every angle.
   always @(posedge aclk) begin
     if (!aresetn || flush) begin
       margin_valid_reg <= 1'b0;
@@ -528,13 +568,16 @@ module ill_pwb_seq_plan (
   always @(posedge aclk) begin
     if (tx_fit) begin
       margin_reg <= block_wide + t0_margin_reg - txr_margin;
+      margin_open_reg <= reaches_end_reg[tx_angle_reg];
     end
   end
+
+  wire margin_lower = ($signed(margin_reg) < $signed(margin_min_reg));
 
   always @(posedge aclk) begin
     if (state_reg == STATE_SETUP) begin
       margin_min_reg <= MARGIN_MAX;
-    end else if (margin_valid_reg && ($signed(margin_reg) < $signed(margin_min_reg))) begin
+    end else if (margin_valid_reg && !margin_open_reg && margin_lower) begin
       margin_min_reg <= margin_reg;
     end
   end
