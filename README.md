@@ -180,6 +180,5 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 11. The gate-level check runs the smoke test only, with a stand-in for the peak unit's checker.
 12. The saturations of the record's displacements (`sat(u * D, 20)` and `sat(v, 14)`) cannot act on a legal job. The largest displacements reach about 398,000 and 6,800 in 1/256 units against limits of 524,287 and 8,191, so no test exercises those saturators.
 13. The beamformer is not released. Its line and branch coverage, formal proofs, layout, routed-netlist equivalence and gate-level simulation have not been run, and its testbench has not yet been run under Verilator, which line and branch coverage needs.
-14. The beamformer's band planner does not clip its fit range to the recorded samples, so a job whose rows span more than a half but whose recorded samples fit one is refused with `ROW_FIT` (Ns = 512, p16 = 64, one angle at 45 degrees, a_min 64 and F16 = 8 spans 616 samples at row 0). It refuses such jobs and never corrupts one. No test runs this job.
-15. The beamformer's largest column count is 255, not 256: with q = 2 the 256th column would lie half a pitch past the last element, and with q = 1 far beyond it, so the `COLUMNS` rule refuses it.
-16. Synthesis estimates +2 ps of setup slack for the beamformer after layout on its worst path (the delay generator's step loop, which feeds back every row), so its layout may need that loop restructured.
+14. The beamformer's largest column count is 255, not 256: with q = 2 the 256th column would lie half a pitch past the last element, and with q = 1 far beyond it, so the `COLUMNS` rule refuses it.
+15. Synthesis estimates +2 ps of setup slack for the beamformer after layout on its worst path (the delay generator's step loop, which feeds back every row), so its layout may need that loop restructured.
