@@ -101,7 +101,7 @@ Tests
    * - ``samples_64``, ``samples_8192``
      - The smallest and largest Ns
    * - ``band_edges``
-     - Bands whose half starts before sample 0 (t0 > 0) and bands that run past Ns - 1, at steered angles
+     - Bands whose bound klo lies below sample 0 (t0 > 0), so their half starts at sample 0, and bands that run past Ns - 1, at steered angles
    * - ``back_to_back``
      - Six jobs of different sizes and angle counts queued at once
    * - ``illegal_between``
@@ -146,6 +146,8 @@ Tests
      - ``ROW_A`` and ``COL_A`` just beyond their bounds on several angles and both q, and a job at both bounds
    * - ``reference_job``
      - The reference job (5 angles at -8 to 8 degrees, 128 channels of 2,048 samples, 128 columns, 2,048 rows, F16 = 24, a_min 2, Hann weights, speckle, output shift 5) with reads answered after 40 cycles, write responses 20 cycles after the last beat and no backpressure. It checks every output byte and prints ``COMP_CYCLES`` against at most 800,000 cycles and ``COMP_BUSY`` against at least 85 % of them, with the fill, start and stall counters and both plans
+   * - ``row_fit_clipped``
+     - The fit test that counts only recorded samples, on 16 rows of one angle at 45 degrees with 128 columns, p16 = 64, F16 = 8 and a_min = 64. Two jobs hold exactly one half and run as one band: the review's B8 job (Ns = 512, khi = 616 cut to sample 511) and a job with t0 = 7,013 (klo = -112, so the half starts at sample 0, and khi = 511). Two jobs one sample past the half (Ns = 513, and t0 = 7,012 with khi = 512) are refused with ``ROW_FIT``, read only their descriptors, write nothing and leave ``FILL_CYCLES`` at zero
 
 Design review cases
 -------------------
@@ -165,6 +167,8 @@ Design review cases
      - ``reference_write_stall``
    * - ``ROW_A`` and ``COL_A`` beyond their bounds
      - ``steering_bounds``, ``entry_rules``
+   * - B8: a job whose bound runs past the recording, although its recorded samples fit one half
+     - ``row_fit_clipped``, and the model check's clipped-fit cases
 
 Cover points
 ------------
@@ -196,7 +200,7 @@ Each test prints the cover points it hit. A test that exists for a cover point a
 Checkers and mutants
 --------------------
 
-Each unit carries a bound checker in ``dv/pwb/checkers`` with its handshake, queue and ownership rules and the invariants of the plan: every receive value equals rx64, every weight follows the index rule, no in-aperture tap of a valid lane reads outside its half, no accumulator word is written twice by one angle of a band, each entry is updated in angle order, fills and output bursts keep their shapes, and nothing is issued after an error. The delay generator, tap array and compounder also have their own testbenches in ``dv/pwb/unit``.
+Each unit carries a bound checker in ``dv/pwb/checkers`` with its handshake, queue and ownership rules and the invariants of the plan: every receive value equals rx64, every weight follows the index rule, no in-aperture tap of a valid lane needs a word of recorded samples outside its half, no accumulator word is written twice by one angle of a band, each entry is updated in angle order, fills and output bursts keep their shapes, and nothing is issued after an error. The delay generator, tap array and compounder also have their own testbenches in ``dv/pwb/unit``.
 
 ``dv/pwb/mutants.tsv`` holds thirty deliberate one-line faults of the beamformer, drawn by ``scripts/mutants.py draw --block pwb`` with ``shuf`` across its seven units, and ``make mutants`` runs them as it runs the engine's. The first run left eight survivors. Four reset-value faults (rows b04, b05, b16 and b21) were then caught by new checker properties: no pass ready or row valid while the delay generator is held in reset, every bank read issued from a grant, ``irq`` low in the first cycle after reset, and a sample window empty after a reset or flush. Row b12 stalled the compounder unit test in a wait without a watchdog, and that wait now ends on a cycle count. Row b14 offered a segment with unknown fields after reset, on which the DMA checker looped until the simulator ran out of memory, and the checker now refuses such a segment. Row b23, a default of the interrupt causes that the next lines overwrite bit by bit, is proved equivalent by ``dv/pwb/formal/ill_pwb_regs_irq_set.eqy``. Row b19, the reset value of the channel buffer's read-half select, is waived with its reason: every read loads the select before its data is used, and a proof would need the tap array's read timing.
 

@@ -1296,6 +1296,83 @@
     end
   endtask
 
+  // Channel buffer fit that counts recorded samples only: the B8 job and one sample past each edge
+  function automatic pwb_job clipped_fit_job(int samples, int t0);
+    pwb_job job;
+    job = small_job();
+    job.samples = samples;
+    job.t0 = t0;
+    job.pitch16 = 64;
+    job.x_first16 = 0;
+    job.columns = 128;
+    job.first_row = 0;
+    job.rows = 16;
+    job.fnum16 = 8;
+    job.amin = 64;
+    job.shift = 4;
+    job.theta[0] = 45.0;
+    job.steer();
+    return job;
+  endfunction
+
+  task automatic test_row_fit_clipped();
+    pwb_job refused[$];
+    pwb_job legal[$];
+    string refused_names[$];
+    string legal_names[$];
+    bit [31:0] fill;
+
+    // Ns 513 leaves khi 616 at sample 512; t0 7012 puts khi at 512 above klo -112
+    refused.push_back(clipped_fit_job(513, 0));
+    refused_names.push_back("B8 with Ns 513");
+    refused.push_back(clipped_fit_job(2048, 7012));
+    refused_names.push_back("klo -112 with khi 512");
+    foreach (refused[i]) place(refused[i]);
+    pwb_tb_mem_snapshot();
+    foreach (refused[i]) begin
+      expect_job(refused[i]);
+      check(refused[i].code == int'(`ILL_PWB_CODE_ROW_FIT),
+            $sformatf("%s: the model gives code %0d, the specification ROW_FIT", refused_names[i],
+                      refused[i].code));
+    end
+
+    // Refused jobs read only their descriptors and write nothing
+    foreach (refused[i]) begin
+      longint unsigned reads;
+      longint unsigned writes;
+      set_stage($sformatf("%s, one sample past the half", refused_names[i]),
+                job_budget(refused[i]));
+      reads = u_mem.read_bursts;
+      writes = u_mem.write_bursts;
+      submit(refused[i]);
+      wait_records(1, job_budget(refused[i]));
+      pop_record(refused[i]);
+      reg_read(`ILL_PWB_REG_FILL_CYCLES, fill);
+      $display("[%0d] %s: %0d read bursts, %0d write bursts, FILL_CYCLES %0d", cycle,
+               refused_names[i], u_mem.read_bursts - reads, u_mem.write_bursts - writes, fill);
+      check(u_mem.write_bursts == writes,
+            $sformatf("%s: the refused job wrote %0d bursts", refused_names[i],
+                      u_mem.write_bursts - writes));
+      check(fill == 0, $sformatf("%s: FILL_CYCLES %0d after a refused job", refused_names[i], fill));
+    end
+    check_done_count();
+    check_memory("after the refused jobs");
+    pwb_tb_job_clear();
+
+    // Ns 512 cuts khi 616 to 511 above klo 0; t0 7013 puts khi at 511 above klo -112
+    legal.push_back(clipped_fit_job(512, 0));
+    legal_names.push_back("B8");
+    legal.push_back(clipped_fit_job(2048, 7013));
+    legal_names.push_back("klo -112 with khi 511");
+    foreach (legal[i]) begin
+      set_stage($sformatf("%s, exactly one half of recorded samples", legal_names[i]), 0);
+      run_job(legal[i]);
+      check(legal[i].code == 0 && legal[i].bands == 1 && legal[i].first_rows == legal[i].rows,
+            $sformatf("%s: the model gives code %0d and %0d bands, the specification one band of %0d rows",
+                      legal_names[i], legal[i].code, legal[i].bands, legal[i].rows));
+    end
+  endtask
+
   // Reference job: the throughput targets under a fixed memory
   task automatic test_reference_job();
     pwb_job job;
@@ -1427,6 +1504,7 @@
       "reference_write_stall": test_reference_write_stall();
       "steering_bounds": test_steering_bounds();
       "reference_job": test_reference_job();
+      "row_fit_clipped": test_row_fit_clipped();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
   endtask
