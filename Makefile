@@ -85,6 +85,14 @@ coverage:
 	python3 scripts/coverage_report.py --build $(BUILD)/cov --jobs $(COV_JOBS) \
 	  --model "$(MODEL_SRC)" --exclusions dv/coverage_exclusions.txt
 
+# Line and branch coverage of the beamformer from its own tests, kept out of
+# coverage and CI until the block closes
+.PHONY: coverage-pwb
+
+coverage-pwb:
+	python3 scripts/coverage_report.py --block pwb --build $(BUILD)/pwb-cov --jobs $(COV_JOBS) \
+	  --log $(BUILD)/pwb-cov/report.txt
+
 # Formal proofs of the FIFO, queue, job start, DMA, tile ownership and record path
 FORMAL_JOBS ?= 4
 

@@ -19,14 +19,26 @@ import time
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
 
-RTL_LISTS = ["rtl/ill_ste_rf.f", "rtl/ill_ste_bmode.f"]
-COVER_PLAN = "dv/checkers/ill_ste_cover.sv"
-BEAMFORMER_DV = "dv/pwb/"
+MODULE_LINE = re.compile(r"^\s*module\s+(\w+)", re.M)
+INSTANCE_LINE = re.compile(r"^\s*(ill_\w+)\s*(?:#\s*\(|\w+\s*\()", re.M)
 COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property", re.M)
 TARGET = 90.0
 TIME_LIMIT = 1800
 BUILD_LIMIT = 1800
+# Fast code in a file larger than this is compiled without optimization
+UNOPTIMIZED_BYTES = 4 << 20
 BMODE_DEFINE = "ILL_TB_BMODE"
+# Each block's RTL, top module, cover plan, exclusions and testbenches. The engine's run leaves the
+# beamformer's testbenches out, and the beamformer's run takes only those.
+BLOCKS = {
+    "ste": {"rtl": ["rtl/ill_ste_rf.f", "rtl/ill_ste_bmode.f"], "top": "ill_ste_top", "build": "build/cov",
+            "plan": "dv/checkers/ill_ste_cover.sv", "exclusions": "dv/coverage_exclusions.txt",
+            "build_limit": BUILD_LIMIT, "split_compile": False},
+    "pwb": {"rtl": ["rtl/ill_pwb.f"], "top": "ill_pwb_top", "build": "build/pwb-cov", "plan": "",
+            "exclusions": "", "build_limit": 3 * BUILD_LIMIT, "split_compile": True},
+}
+BEAMFORMER_DV = "dv/pwb/"
+UNIT_LIST = "dv/unit/tests.list"
 VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
                    "--x-initial", "unique", "--output-split", "3000", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
@@ -67,11 +79,37 @@ class Slots:
                 self.condition.notify_all()
 
 
+class Tee:
+    """Standard output, copied to a file."""
+
+    def __init__(self, stream, handle):
+        self.stream = stream
+        self.handle = handle
+        self.lock = threading.Lock()
+
+    def write(self, text):
+        with self.lock:
+            self.stream.write(text)
+            self.handle.write(text)
+        return len(text)
+
+    def flush(self):
+        with self.lock:
+            self.stream.flush()
+            self.handle.flush()
+
+
 # ----------------------------------------------------------------------
 # Builds and runs
 
-def unit_lists():
-    return sorted(glob.glob("dv/unit/*/tb_*.f"))
+def block_dv(files, args):
+    """True when a testbench belongs to the block being measured."""
+    return files.startswith(BEAMFORMER_DV) == (args.block == "pwb")
+
+
+def unit_lists(args):
+    return sorted(path for path in glob.glob("dv/unit/*/tb_*.f") + glob.glob(BEAMFORMER_DV + "unit/*/tb_*.f")
+                  if block_dv(path, args))
 
 
 def test_sources(test, args):
@@ -85,17 +123,17 @@ def test_sources(test, args):
 
 
 def collect_tests(args):
-    """Tests of the lists plus one run of every unit testbench that no list names."""
-    # Coverage measures the engine only, so the beamformer's tests are left out
-    lists = [path for path in run_tests.TESTS if not path.startswith(BEAMFORMER_DV)]
+    """Tests of the lists plus one run of every unit testbench that no list names, for the block measured."""
+    # The unit list holds unit testbenches of both blocks
+    lists = [path for path in run_tests.TESTS if block_dv(path, args) or path == UNIT_LIST]
     tests = [test for path in lists if os.path.exists(path) for test in run_tests.parse_list(path)
-             if not test["files"].startswith(BEAMFORMER_DV)]
+             if block_dv(test["files"], args)]
     for path in lists:
         if not os.path.exists(path):
             log(f"FAIL, test list {path} is missing")
             args.list_missing = True
     listed = {test["files"] for test in tests}
-    for files in unit_lists():
+    for files in unit_lists(args):
         if files not in listed:
             top = os.path.splitext(os.path.basename(files))[0]
             tests.append({"name": top, "seed": "1", "top": top, "files": files, "defines": [],
@@ -123,22 +161,64 @@ def build(config, args, jobs):
         handle.write("\n".join(words) + "\n")
     sources = list(sources)
     include_dirs = sorted({os.path.abspath(os.path.dirname(source)) for source in sources})
-    cflags = " ".join(["-O1"] + [f"-I{path}" for path in include_dirs])
-    command = ["verilator"] + VERILATOR_FLAGS + ["--top-module", top, "-Mdir", os.path.join(work, "obj"),
-                                                 "-o", "sim", "--build-jobs", str(jobs)]
+    split = BLOCKS[args.block]["split_compile"]
+    cflags = " ".join(([] if split else ["-O1"]) + [f"-I{path}" for path in include_dirs])
+    obj = os.path.join(work, "obj")
+    flags = VERILATOR_FLAGS
+    if split:
+        flags = [flag for flag in VERILATOR_FLAGS if flag != "--binary"] + ["--cc", "--exe", "--main"]
+    command = ["verilator"] + flags + ["--top-module", top, "-Mdir", obj, "-o", "sim", "--build-jobs", str(jobs)]
     command += [f"+define+{define}" for define in defines]
-    command += ["-f", listing] + sources + ["-CFLAGS", cflags, "-LDFLAGS", "-lm"]
+    command += ["-f", listing] + sources + (["-CFLAGS", cflags] if cflags else []) + ["-LDFLAGS", "-lm"]
     start = time.time()
     build_log = os.path.join(work, "build.log")
+    limit = BLOCKS[args.block]["build_limit"]
+    commands = [command]
     try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=BUILD_LIMIT)
+        result = subprocess.run(command, capture_output=True, text=True, timeout=limit)
         text, code = result.stdout + result.stderr, result.returncode
+        if split and code == 0:
+            command = ["make", "-C", obj, "-f", write_compile_rules(obj, top, sources), "-j", str(jobs), "default"]
+            commands.append(command)
+            result = subprocess.run(command, capture_output=True, text=True,
+                                    timeout=max(1, limit - (time.time() - start)))
+            text, code = text + result.stdout + result.stderr, result.returncode
     except subprocess.TimeoutExpired:
         text, code = "TIME-OUT\n", 124
     with open(build_log, "w") as handle:
-        handle.write(" ".join(shlex.quote(word) for word in command) + "\n" + text)
-    binary = os.path.join(work, "obj", "sim")
+        handle.write("".join(" ".join(shlex.quote(word) for word in words) + "\n" for words in commands) + text)
+    binary = os.path.join(obj, "sim")
     return code == 0 and os.path.exists(binary), time.time() - start, binary, build_log
+
+
+def write_compile_rules(obj, top, sources):
+    """Write a makefile over Verilator's own that compiles the model at -O1, but its slow code and any very
+    large file of fast code at -O0, and the C sources as C, and return its name.
+
+    A test program written as module tasks is inlined into one coroutine of several hundred thousand
+    lines, which gcc does not finish in an hour at -O1 and compiles in minutes at -O0.
+    """
+    prefix = f"V{top}"
+    large = sorted(name for name in os.listdir(obj) if name.startswith(prefix) and name.endswith(".cpp")
+                   and "__Slow" not in name and os.path.getsize(os.path.join(obj, name)) > UNOPTIMIZED_BYTES)
+    lines = [f"include {prefix}.mk", "OPT_FAST = -O1", "OPT_SLOW = -O0", "OPT_GLOBAL = -O1"]
+
+    # The precompiled header holds -O1 code, so these files read the header itself
+    for name in large:
+        target = os.path.splitext(name)[0] + ".o"
+        lines += [f"{target}: private OPT_FAST = -O0",
+                  f"{target}: private VK_PCH_I_FAST = $(CFG_CXXFLAGS_PCH_I) {prefix}__pch.h"]
+
+    # Verilator compiles C sources as C++, which mangles DPI functions declared without extern "C"
+    for source in sources:
+        if source.endswith(".c"):
+            target = os.path.splitext(os.path.basename(source))[0] + ".o"
+            lines += [f"{target}: {os.path.abspath(source)}",
+                      "\t$(CC) $(OPT_FAST) -std=gnu11 -I$(VERILATOR_ROOT)/include/vltstd $(VM_USER_CFLAGS) -c -o $@ $<"]
+    name = "coverage.mk"
+    with open(os.path.join(obj, name), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return name
 
 
 def test_tag(test):
@@ -180,10 +260,10 @@ def run_all(args):
             words = []
             run_tests.flatten(test["files"], "", words)
             configs[key] = {"key": key, "dir": os.path.join(args.build, f"build_{len(configs)}_{key[0]}"),
-                            "tests": [], "large": "rtl/ill_ste_top.v" in words}
+                            "tests": [], "large": f"rtl/{BLOCKS[args.block]['top']}.v" in words}
         configs[key]["tests"].append(test)
     notes = []
-    if not any(BMODE_DEFINE in key[2] for key in configs):
+    if args.block == "ste" and not any(BMODE_DEFINE in key[2] for key in configs):
         notes.append(f"no test of {run_tests.TESTS} sets define={BMODE_DEFINE}, so code that only the bmode "
                      "build elaborates is not measured")
 
@@ -217,8 +297,11 @@ def run_all(args):
             elif not known:
                 outcome["failed"].append((test, test_log))
 
+    # The top-level builds share the job budget, and each unit testbench takes one job
+    large_count = sum(1 for config in configs.values() if config["large"])
+
     def build_and_run(config, pool):
-        jobs = max(1, args.jobs // 2) if config["large"] else 1
+        jobs = max(1, args.jobs // large_count) if config["large"] else 1
         with slots.take(jobs):
             built, seconds, binary, build_log = build(config, args, jobs)
         log(f"{'built' if built else 'BUILD-ERROR'} {config['key'][0]} from {config['key'][1]}"
@@ -386,18 +469,52 @@ def percent(covered, total):
     return 100.0 * covered / total if total else 100.0
 
 
-def rtl_files():
+def rtl_files(block):
     names = []
-    for listing in RTL_LISTS:
+    for listing in BLOCKS[block]["rtl"]:
         words = []
         run_tests.flatten(listing, "", words)
         names += [word for word in words if word.endswith(".v") and word not in names]
     return names
 
 
+def file_units(block):
+    """Each RTL file's unit: the instance of the top whose subtree holds it, the top itself, or the
+    shared cells when several units hold it."""
+    names = rtl_files(block)
+    module_file = {}
+    children = {}
+    for name in names:
+        with open(name) as handle:
+            text = handle.read()
+        for module in MODULE_LINE.findall(text):
+            module_file[module] = name
+        children[name] = set(INSTANCE_LINE.findall(text))
+    top = module_file[BLOCKS[block]["top"]]
+    holders = collections.defaultdict(set)
+    for child in children[top]:
+        unit = child.replace(f"ill_{block}_", "", 1)
+        pending = [child]
+        while pending:
+            module = pending.pop()
+            name = module_file.get(module)
+            if name is None or unit in holders[name]:
+                continue
+            holders[name].add(unit)
+            pending.extend(children[name])
+    units = {top: "top"}
+    for name, owners in holders.items():
+        units[name] = owners.pop() if len(owners) == 1 else "shared cells"
+    return units
+
+
 def report(args, notes):
     points = read_points(os.path.join(args.build, "merged.dat"))
-    exclusions, waivers = read_exclusions(args.exclusions)
+    if args.exclusions:
+        exclusions, waivers = read_exclusions(args.exclusions)
+    else:
+        exclusions, waivers = [], {}
+    block_files = set(rtl_files(args.block))
     excluded = collections.defaultdict(list)
     for exclusion in exclusions:
         for line in exclusion["lines"]:
@@ -411,6 +528,8 @@ def report(args, notes):
             covers.append((name, line, kind, count))
             continue
         if not name.startswith("rtl/") or page not in ("v_line", "v_branch"):
+            continue
+        if args.block != "ste" and name not in block_files:
             continue
         # An excluded line leaves the line count, and a branch leaves with the line it starts on
         entry = files[name]
@@ -450,13 +569,29 @@ def report(args, notes):
     print(f"  {'total':32s} {totals[0]:5d}/{totals[1]:<5d}{line_pct:5.1f}% "
           f"{totals[2]:5d}/{totals[3]:<5d}{branch_pct:5.1f}%")
 
-    silent = [name for name in rtl_files() if name not in files]
+    # Units of the beamformer: each file once, the cells that several units share apart
+    if args.block == "pwb":
+        units = file_units(args.block)
+        unit_totals = collections.defaultdict(lambda: [0, 0, 0, 0, 0])
+        for name, line_hit, line_total, branch_hit, branch_total in rows:
+            counts = unit_totals[units.get(name, "not instantiated")]
+            for index, value in enumerate((1, line_hit, line_total, branch_hit, branch_total)):
+                counts[index] += value
+        print("coverage: per unit (the files under each instance of the top, shared cells apart)")
+        print(f"  {'unit':32s} {'files':>5s} {'lines':>16s} {'branches':>16s}")
+        for unit in sorted(unit_totals, key=lambda unit: (unit in ("top", "shared cells"), unit)):
+            count, line_hit, line_total, branch_hit, branch_total = unit_totals[unit]
+            print(f"  {unit:32s} {count:5d} {line_hit:5d}/{line_total:<5d}{percent(line_hit, line_total):5.1f}% "
+                  f"{branch_hit:5d}/{branch_total:<5d}{percent(branch_hit, branch_total):5.1f}%")
+
+    silent = [name for name in rtl_files(args.block) if name not in files]
     for name in silent:
         print(f"coverage: no point in {name} (not elaborated by a test, or instances only)")
     for note in notes:
         print(f"coverage: note, {note}")
 
-    print(f"coverage: {len(exclusions)} exclusions from {args.exclusions}")
+    exclusion_source = args.exclusions or "no exclusion list"
+    print(f"coverage: {len(exclusions)} exclusions from {exclusion_source}")
     stale = False
     for exclusion in exclusions:
         removed = len(exclusion["lines_removed"])
@@ -491,7 +626,7 @@ def report(args, notes):
 
     # Cover points of the test plan, each hit or waived with a reason
     covers.sort()
-    print(f"coverage: {len(covers)} cover points, {len(waivers)} waived in {args.exclusions}")
+    print(f"coverage: {len(covers)} cover points, {len(waivers)} waived in {exclusion_source}")
     missed = []
     hit = 0
     counts = collections.defaultdict(int)
@@ -508,25 +643,31 @@ def report(args, notes):
             missed.append(label)
         reason = f": {waivers[label]}" if label in waivers else ""
         print(f"  {state} {os.path.basename(name)}:{line} {label} ({count}){reason}")
-    if not covers:
+    plan = BLOCKS[args.block]["plan"]
+    if not covers and plan:
         print("coverage: FAIL, no cover point was compiled")
     for label in missed:
         print(f"coverage: FAIL, cover point {label} is missed and not waived")
-    if not os.path.exists(COVER_PLAN):
-        raise ReportError(f"{COVER_PLAN} is missing")
-    with open(COVER_PLAN) as handle:
-        planned = COVER_LABEL.findall(handle.read())
-    if not planned:
-        raise ReportError(f"{COVER_PLAN} holds no labelled cover property")
-    absent = [label for label in planned if label not in counts]
-    for label in absent:
-        print(f"coverage: FAIL, cover point {label} of {COVER_PLAN} has no count in the merged data")
+    absent = []
+    if plan:
+        if not os.path.exists(plan):
+            raise ReportError(f"{plan} is missing")
+        with open(plan) as handle:
+            planned = COVER_LABEL.findall(handle.read())
+        if not planned:
+            raise ReportError(f"{plan} holds no labelled cover property")
+        absent = [label for label in planned if label not in counts]
+        for label in absent:
+            print(f"coverage: FAIL, cover point {label} of {plan} has no count in the merged data")
+    else:
+        print(f"coverage: note, {BLOCKS[args.block]['top']} has no cover plan yet, so only the cover properties "
+              "its checkers hold are counted")
     stale_waivers = [label for label in waivers if label not in counts or counts[label] > 0]
     for label in stale_waivers:
         state = "names no compiled cover point" if label not in counts else "is hit"
         print(f"coverage: FAIL, the waiver of cover point {label} {state}")
 
-    ok = (line_pct >= TARGET and branch_pct >= TARGET and not stale and bool(covers) and not missed
+    ok = (line_pct >= TARGET and branch_pct >= TARGET and not stale and (bool(covers) or not plan) and not missed
           and not stale_waivers and not absent)
     print(f"coverage: RTL lines {line_pct:.1f}%, branches {branch_pct:.1f}%, target {TARGET:.0f}%; "
           f"{hit} of {len(covers)} cover points hit, {len(missed)} missed, {len(covers) - hit - len(missed)} waived")
@@ -537,16 +678,23 @@ def report(args, notes):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--build", default="build/cov")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="ste",
+                        help="block to measure: ste, the engine, or pwb, the beamformer")
+    parser.add_argument("--build", default="", help="build folder, by default build/cov or build/pwb-cov")
     parser.add_argument("--jobs", type=int, default=6)
     parser.add_argument("--model", default="", help="C sources of the DPI model")
-    parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
+    parser.add_argument("--exclusions", default=None, help="exclusions and waivers, by default the block's own")
     parser.add_argument("--only", default="", help="comma-separated test names")
     parser.add_argument("--report-only", action="store_true", help="report on an existing merged.dat")
+    parser.add_argument("--log", default="", help="file that also receives everything printed")
     args = parser.parse_args()
-    args.build = os.path.abspath(args.build)
+    if args.exclusions is None:
+        args.exclusions = BLOCKS[args.block]["exclusions"]
+    args.build = os.path.abspath(args.build or BLOCKS[args.block]["build"])
     args.model_sources = args.model.split()
     os.makedirs(args.build, exist_ok=True)
+    if args.log:
+        sys.stdout = Tee(sys.stdout, open(args.log, "w"))
 
     for tool in ("verilator", "verilator_coverage"):
         if shutil.which(tool) is None:
