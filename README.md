@@ -179,6 +179,6 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 10. Equivalence of the synthesized netlists is proved unit by unit for every unit of bmode and for every unit of rf but its peak unit (`make signoff`, `equiv-units-rf` and `equiv-units-bmode`). The rf peak unit (174,508 cells) stayed undecided at the 1,500 s budget with 5,039 compare points open, while the bmode peak unit was proved in 770 s. A second run of the rf peak unit alone, with a 1,800 s budget on 6 threads, left 4,436 points open. The whole routed netlist is not proved. It is flat, with the clock tree, buffers and hold repair, so it cannot be split into units, and on an earlier RTL the proof of the whole routed netlist stopped at its budget with 46,539 points open in rf (2,400 s) and 24,126 in bmode (1,500 s). It was not run on this layout. The unit proofs cover the wiring between the units at the pins of the black boxes in every job, but a claim for the whole netlist rests on combining them, which the tool does not do. In the jobs of units whose RTL leaves values unknown (default branches), those values may take any value. In a first attempt at a proof of the routed netlist unit by unit, synthesis also kept the peak unit's parts (comparators, tree, running best, exact path, ring, neighbour and NCC stages, reciprocal square root and carry-save reductions) as modules, and every job of both synthesized netlists was proved (35 of 35 in rf in 958 s, 35 of 35 in bmode in 1,149 s, the largest part 38,413 cells). The layout of those netlists with the module hierarchy kept stopped in global routing in both builds, on congestion at the exact path's kept difference reduction, whose ports carry 10,950 bits, so those settings were taken back out and the flow, the synthesis and these figures stay as above.
 11. The gate-level check runs the smoke test only, with a stand-in for the peak unit's checker.
 12. The saturations of the record's displacements (`sat(u * D, 20)` and `sat(v, 14)`) cannot act on a legal job. The largest displacements reach about 398,000 and 6,800 in 1/256 units against limits of 524,287 and 8,191, so no test exercises those saturators.
-13. The beamformer is not released. Its line and branch coverage, formal proofs, layout, routed-netlist equivalence and gate-level simulation have not been run, and its testbench has not yet been run under Verilator, which line and branch coverage needs.
+13. The beamformer is not released. Its formal proofs, layout, routed-netlist equivalence and gate-level simulation have not been run. Its testbench now runs under Verilator: `make coverage-pwb` ran the 41 top-level tests of `dv/pwb/tb/tests.list` and the 7 runs of its unit testbenches, all of which passed, and measured 99.4% of its RTL lines (1,850 of 1,862) and 100% of its branches (778 of 778). Every unit is at 100% but the tap array (96.4% of lines) and the square root that the delay generator and the planner share (88.7% of lines); the 12 lines left are the bodies of the constant functions that size the adder tree and the square root, which run at elaboration only. These figures are not part of `make coverage` or CI yet, and the beamformer has no cover properties of its own.
 14. The beamformer's largest column count is 255, not 256: with q = 2 the 256th column would lie half a pitch past the last element, and with q = 1 far beyond it, so the `COLUMNS` rule refuses it.
 15. Synthesis estimates +2 ps of setup slack for the beamformer after layout on its worst path (the delay generator's step loop, which feeds back every row), so its layout may need that loop restructured.
