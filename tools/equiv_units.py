@@ -1,18 +1,5 @@
 #!/usr/bin/env python3
-"""Equivalence of a synthesized or routed netlist and its RTL, unit by unit.
-
-usage: tools/equiv_units.py TOP FILE_LIST NETLIST STAGES WORK_DIR [THREADS [NAME..]]
-
-The netlist must keep each unit under ill_ste_top, and each part kept inside
-a unit, as a module with the ports of its text. A unit's job holds the two
-top levels and the unit, with every other unit and the unit's own parts as
-black boxes, so the wiring between the units is proved in every job. A part's
-job holds that part alone, against the RTL of its module with the parameters
-of its place, with the parts inside it as black boxes. Each copy of a part
-that the netlist writes apart is proved in its own job. Only exit 0 of
-eqcheck passes, and a job without an answer fails. NAMEs after the thread
-count prove only the jobs or the modules of those names.
-"""
+# Unit by unit equivalence
 
 import json
 import os
@@ -29,6 +16,10 @@ INSTANCE_RE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)
 NOT_TYPES = {"input", "output", "inout", "wire", "reg", "assign", "module", "supply0", "supply1", "tri"}
 BOX_COMMENT_RE = re.compile(r"^// (\S+): (\S+) #\((.*)\)\s*$")
 PARAMETER_RE = re.compile(r"\.(\w+)\(([^()]*)\)")
+
+
+USAGE = "usage: tools/equiv_units.py TOP FILE_LIST NETLIST STAGES WORK_DIR [THREADS [NAME..]]"
+VERDICTS = {0: "equal", 1: "unequal", 2: "undecided"}
 
 
 def fail(message):
@@ -107,8 +98,9 @@ def read_boxes(ref_path):
 
 
 def main():
+    began = time.time()
     if len(sys.argv) < 6:
-        print(__doc__.splitlines()[2], file=sys.stderr)
+        print(USAGE, file=sys.stderr)
         sys.exit(2)
     top, file_list, netlist_path, stages, work_dir = sys.argv[1:6]
     threads = sys.argv[6] if len(sys.argv) > 6 else "2"
@@ -203,13 +195,13 @@ def main():
           f"in {netlist_path}", flush=True)
 
     results = work / "results.tsv"
-    results.write_text("job\tplace\tcells\tresult\tseconds\tgolden_x\tnote\n")
+    results.write_text("job\tmodule\tplace\tcells\tverdict\tseconds\tgolden_x\tnote\n")
     failed = False
 
-    def record(job, cells, result, seconds, golden_x, note):
-        path = places[job["place"]][0]
+    def record(job, cells, verdict, seconds, golden_x, note):
+        path, module = places[job["place"]][:2]
         with open(results, "a") as handle:
-            handle.write(f"{job['name']}\t{path}\t{cells}\t{result}\t{seconds}\t{golden_x}\t{note}\n")
+            handle.write(f"{job['name']}\t{base_of(module)}\t{path}\t{cells}\t{verdict}\t{seconds}\t{golden_x}\t{note}\n")
 
     for job in jobs:
         path, module, parent, line, depth = places[job["place"]]
@@ -231,7 +223,7 @@ def main():
                 box_type = None
             if box_type is None:
                 print(f"equiv: FAIL, the reference of {parent_job['name']} has no box {relative}")
-                record(job, "-", "no reference", 0, "-", "-")
+                record(job, "-", "refused", 0, "-", "no reference")
                 failed = True
                 job["boxes"] = {}
                 continue
@@ -256,7 +248,7 @@ def main():
         if status:
             print((job_dir / "ref.log").read_text()[-2000:])
             print(f"equiv: FAIL, the reference of {job['name']} was not written")
-            record(job, cells, "no reference", 0, "-", "-")
+            record(job, cells, "refused", 0, "-", "no reference")
             failed = True
             job["boxes"] = {}
             continue
@@ -277,7 +269,7 @@ def main():
         if unmatched or len(job["boxes"]) != len(box_places):
             extra = sorted(set(job["boxes"]) - {places[i][0][len(prefix):] for i in box_places})
             print(f"equiv: FAIL, the boxes of {job['name']} differ: netlist only {unmatched[:4]}, reference only {extra[:4]}")
-            record(job, cells, "boxes differ", 0, "-", "-")
+            record(job, cells, "refused", 0, "-", "boxes differ")
             failed = True
             continue
         with open(job_dir / "in/net.v", "w") as handle:
@@ -309,26 +301,26 @@ def main():
             status = subprocess.run(["eqcheck", "--config", "job.yaml"], cwd=job_dir,
                                     stdout=log, stderr=subprocess.STDOUT).returncode
         seconds = int(time.time() - start)
-        result = {0: "proved", 1: "not equal", 2: "undecided"}.get(status, f"eqcheck exit {status}")
+        verdict = VERDICTS.get(status, "refused")
         for text in (job_dir / "run.log").read_text().splitlines():
             if "Verdict" in text:
                 print(f"equiv: {job['name']}: {text[:400]}")
                 break
-        note = "-"
+        note = "-" if status in VERDICTS else f"eqcheck exit {status}"
         if status and (job_dir / "report.json").is_file():
             try:
                 report = json.loads((job_dir / "report.json").read_text())
                 reasons = report.get("reasons") or [{"code": "", "detail": report.get("why", "")}]
                 detail = reasons[0]["detail"].split(": ", 1)[-1]
-                note = " ".join(f"{reasons[0].get('code', '')} {detail}".split())[:100] or "-"
+                note = " ".join(f"{reasons[0].get('code', '')} {detail}".split())[:160] or "-"
             except (ValueError, KeyError, IndexError):
                 note = "report unreadable"
-        print(f"equiv: {job['name']} {result} in {seconds} s", flush=True)
-        record(job, cells, result, seconds, golden_x, note)
+        print(f"equiv: {job['name']} {verdict} in {seconds} s", flush=True)
+        record(job, cells, verdict, seconds, golden_x, note)
         failed |= status != 0
 
     # Print the table
-    print(f"equiv: results of {top}")
+    print(f"equiv: results of {top}, {len(jobs)} jobs in {int(time.time() - began)} s")
     subprocess.run(["column", "-t", "-s", "\t", str(results)])
     if failed:
         fail(f"not every unit and part of {top} was proved")
