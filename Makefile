@@ -137,8 +137,8 @@ layout-%:
 # Each synthesized and each routed netlist is proved equal to its RTL unit by
 # unit and part by part, and each synthesized netlist runs the smoke test
 # from unknown values with its control outputs checked from reset on. Every
-# check runs, the tables of the proofs are printed at the end, and a job that
-# is undecided or unequal fails the target.
+# check runs, the tables of the proofs are printed at the end, and a missing
+# table or a job that is not equal fails the target.
 .PHONY: signoff
 
 SIGNOFF_CHECKS = $(addprefix equiv-units-,$(BUILDS)) $(addprefix equiv-,$(BUILDS)) $(addprefix gate-,$(BUILDS))
@@ -148,7 +148,10 @@ signoff:
 	for check in $(SIGNOFF_CHECKS); do $(MAKE) --no-print-directory $$check || status=1; done; \
 	for table in $(addsuffix /results.tsv,$(addprefix $(BUILD)/equiv_units/,$(BUILDS)) $(addprefix $(BUILD)/equiv/,$(BUILDS))); do \
 	  echo "signoff: $$table"; \
-	  if [ -f $$table ]; then column -t -s "$$(printf '\t')" $$table; else echo "signoff: FAIL, no table"; status=1; fi; \
+	  if [ -f $$table ]; then column -t -s "$$(printf '\t')" $$table; else echo "signoff: FAIL, no table"; status=1; continue; fi; \
+	  awk -F '\t' 'NR == 1 { for (i = 1; i <= NF; i++) if ($$i == "verdict") column = i; next } \
+	    $$column != "equal" { failed++ } END { exit !(column && NR > 1 && !failed) }' $$table || \
+	    { echo "signoff: FAIL, a job of $$table is not equal, or the table holds no job"; status=1; }; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "signoff: FAIL"; else echo "signoff: PASS"; fi; \
 	exit $$status
