@@ -19,6 +19,7 @@ module tb_pwb_taps;
   localparam int REPORT_LIMIT = 40;
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int QUIET_CYCLES = 40;
+  localparam int DRAW_ATTEMPTS = 10000;
 
   // Pass start cost the array must meet with rows waiting and the half filled
   localparam int START_LIMIT = 30;
@@ -126,6 +127,7 @@ module tb_pwb_taps;
       .rd_addr(rd_addr),
       .half_filled(half_filled),
       .half_release(half_release),
+      .samples(cfg[`ILL_PWB_CFG_SAMPLES]),
       .pass_valid(pass_valid),
       .pass_ready(1'b1),
       .pass_data(pass_data),
@@ -134,6 +136,14 @@ module tb_pwb_taps;
       .row_target(u_taps.target),
       .row_need(u_taps.need)
   );
+
+  // Where a band's centre channel starts in the recording
+  typedef enum {
+    ANYWHERE,
+    EDGES,
+    BELOW_ZERO,
+    PAST_END
+  } place_t;
 
   // One band of one angle: the geometry, its passes and the samples of its half
   class band_t;
@@ -154,7 +164,9 @@ module tb_pwb_taps;
     int slope;
     int apod[APOD_ENTRIES];
     longint klo;
+    longint klo_c;
     bit stray;
+    bit fill_random;
     int lane0_columns[$];
     shortint data[CHANNELS][HALF_SAMPLES];
   endclass
@@ -242,6 +254,13 @@ module tb_pwb_taps;
   int seen_before_first = 0;
   int seen_crossing = 0;
   int mid_pass_seeks = 0;
+  int seen_below_zero = 0;
+  int seen_above_unclipped = 0;
+  int seen_past_end = 0;
+  int seen_past_half = 0;
+  int seen_longer_bands = 0;
+  int seen_random_fills = 0;
+  int seen_empty_fills = 0;
 
   // Report one failed check
   function automatic void fail(string message);
@@ -307,16 +326,18 @@ module tb_pwb_taps;
     return ((top + receive(last_row, reach) - band.t0) >>> 6) + 1;
   endfunction
 
-  // Draw a band: geometry, first sample, rows that fit the half, samples
-  function automatic band_t make_band(int half, int max_rows, bit edges, bit stray);
-    band_t band;
+  // Last recorded sample the band's in-aperture taps read
+  function automatic longint highest_recorded(band_t band, longint last_row);
+    longint top;
+    top = highest(band, last_row);
+    return (top < band.samples - 1) ? top : band.samples - 1;
+  endfunction
+
+  // Draw a band's geometry and first sample, for the rows of the half to fit
+  function automatic void draw_geometry(band_t band, place_t place);
     longint low;
     longint middle;
     int target_k;
-    band = new();
-    band.index = band_count++;
-    band.half = half;
-    band.stray = stray;
     band.q = $urandom_range(1, 2);
     band.p16 = $urandom_range(16, 64);
     if (band.q == 2) band.p16 = band.p16 & ~1;
@@ -332,33 +353,79 @@ module tb_pwb_taps;
     for (int entry = 0; entry < APOD_ENTRIES; entry++) begin
       band.apod[entry] = ($urandom_range(0, 9) == 0) ? 0 : $urandom_range(1, 255);
     end
-    band.samples = job_samples;
 
     // Put the centre channel near a chosen sample
     middle = rounded_tx(band, band.first_row, 0) + receive(band.first_row, 0);
-    if (!edges) begin
-      target_k = $urandom_range(0, band.samples - 1);
-    end else if ($urandom_range(0, 1) == 0) begin
-      target_k = int'($urandom_range(0, 40)) - 20;
-    end else begin
-      target_k = band.samples + int'($urandom_range(0, 40)) - 30;
-    end
+    case (place)
+      ANYWHERE: target_k = $urandom_range(0, band.samples - 1);
+      EDGES: begin
+        if ($urandom_range(0, 1) == 0) target_k = int'($urandom_range(0, 40)) - 20;
+        else target_k = band.samples + int'($urandom_range(0, 40)) - 30;
+      end
+      BELOW_ZERO: target_k = -int'($urandom_range(1, 200));
+      default: target_k = band.samples - int'($urandom_range(1, 400));
+    endcase
     band.t0 = int'(middle - 64 * longint'(target_k));
     if (band.t0 < 0) band.t0 = 0;
     if (band.t0 > (1 << 20) - 1) band.t0 = (1 << 20) - 1;
 
-    // Take the most rows that still fit the half
+    // Start the half at the first sample, or at sample 0 above a negative one
     low = rounded_tx(band, band.first_row, 0);
     if (rounded_tx(band, band.first_row, band.columns - 1) < low) begin
       low = rounded_tx(band, band.first_row, band.columns - 1);
     end
-    band.klo  = 16 * ((low + 32 * band.first_row - band.t0) >>> 10);
-    band.rows = 0;
-    while (band.rows < max_rows) begin
-      if (highest(band, band.first_row + band.rows) - band.klo > HALF_SAMPLES - 1) break;
-      band.rows++;
+    band.klo   = 16 * ((low + 32 * band.first_row - band.t0) >>> 10);
+    band.klo_c = (band.klo > 0) ? band.klo : 0;
+  endfunction
+
+  // Draw a band: geometry, first sample, rows that fit the half, samples
+  function automatic band_t make_band(int half, int max_rows, place_t place, bit stray);
+    band_t band;
+    int unclipped_rows;
+    int attempts;
+    band = new();
+    band.index = band_count++;
+    band.half = half;
+    band.stray = stray;
+    band.samples = job_samples;
+
+    // Draw until a row fits, and for the two edge cases until the fit test
+    // takes more rows than a test against klo and the unclipped khi would.
+    // Those bands read recorded samples that only a half from klo_c holds,
+    // or samples past the recording that their half does not hold.
+    attempts = 0;
+    forever begin
+      attempts++;
+      draw_geometry(band, place);
+
+      // Take the most rows that still fit the half
+      band.rows = 0;
+      while (band.rows < max_rows) begin
+        longint last;
+        last = highest_recorded(band, band.first_row + band.rows);
+        if (last - band.klo_c > HALF_SAMPLES - 1) break;
+        band.rows++;
+      end
+
+      // Count the rows of the test against klo and the unclipped khi
+      unclipped_rows = 0;
+      while (unclipped_rows < band.rows) begin
+        if (highest(band, band.first_row + unclipped_rows) - band.klo > HALF_SAMPLES - 1) break;
+        unclipped_rows++;
+      end
+
+      if (band.rows != 0 && ((place != BELOW_ZERO && place != PAST_END) ||
+                             band.rows > unclipped_rows)) begin
+        break;
+      end
+      if (attempts == DRAW_ATTEMPTS) begin
+        fail($sformatf("band %0d: no band of its case in %0d draws", band.index, attempts));
+        break;
+      end
     end
     if (band.rows == 1) seen_single_row++;
+    if (band.klo < 0) seen_below_zero++;
+    if (band.rows > unclipped_rows) seen_longer_bands++;
 
     // Pair the columns into passes
     for (int column = 0; column < band.columns; column++) begin
@@ -370,24 +437,29 @@ module tb_pwb_taps;
         band.data[channel][offset] = shortint'($urandom);
       end
     end
+    band.fill_random = ($urandom_range(0, 1) == 0);
+    if (band.fill_random) seen_random_fills++;
     return band;
   endfunction
 
   // Sample k of a channel as a tap reads it
   function automatic longint read_sample(band_t band, int channel, longint k);
+    if (k > band.samples - 1) seen_past_end++;
+    if (k > band.samples - 1 && k > band.klo_c + HALF_SAMPLES - 1) seen_past_half++;
     if (k < 0 || k > band.samples - 1) return 0;
-    if (k < band.klo || k > band.klo + HALF_SAMPLES - 1) begin
+    if (k < band.klo_c || k > band.klo_c + HALF_SAMPLES - 1) begin
       fail($sformatf(
            "band %0d: an in-aperture tap of channel %0d reads sample %0d outside %0d..%0d",
            band.index,
            channel,
            k,
-           band.klo,
-           band.klo + HALF_SAMPLES - 1
+           band.klo_c,
+           band.klo_c + HALF_SAMPLES - 1
            ));
       return 0;
     end
-    return band.data[channel][k-band.klo];
+    if (band.klo < 0 && k > band.klo + HALF_SAMPLES - 1) seen_above_unclipped++;
+    return band.data[channel][k-band.klo_c];
   endfunction
 
   // One tap by the specification's difference form
@@ -422,24 +494,40 @@ module tb_pwb_taps;
       half_busy[band.half] = 1'b1;
       half_band[band.half] = band;
       fill_half = band.half[0];
+
+      // Write the recorded samples, with zeros past the last one and the
+      // other words left old as the specification's fill does, or write
+      // every word with random samples past the last one. The taps must
+      // read zero there whatever the half holds.
       for (int channel = 0; channel < CHANNELS; channel++) begin
         for (int word = 0; word < CHAN_WORDS; word++) begin
           fill_t fill;
           int first_k;
-          first_k = int'(band.klo) + ((word - int'(band.klo >>> 4)) & (CHAN_WORDS - 1)) * WORD_SAMPLES;
+          int offset;
+          first_k = int'(band.klo_c) +
+              ((word - int'(band.klo_c >>> 4)) & (CHAN_WORDS - 1)) * WORD_SAMPLES;
+          if (first_k > band.samples - 1 && !band.fill_random) continue;
           for (int position = 0; position < WORD_SAMPLES; position++) begin
-            fill.data[16*position+:16] = band.data[channel][first_k+position-int'(band.klo)];
+            offset = first_k + position - int'(band.klo_c);
+            if (first_k + position > band.samples - 1 && !band.fill_random) begin
+              fill.data[16*position+:16] = '0;
+            end else begin
+              fill.data[16*position+:16] = band.data[channel][offset];
+            end
           end
           fill.channel = channel[`ILL_PWB_CHANNEL_W-1:0];
           fill.word = word[`ILL_PWB_WORD_IDX_W-1:0];
           fill_words.push_back(fill);
         end
       end
+      if (fill_words.size() == 0) seen_empty_fills++;
       while (fill_words.size() != 0 && !aborting) @(posedge aclk);
       if (!aborting) begin
         fill_complete[band.half] = 1'b1;
-        $display("[%0s] band %0d filled into half %0d at cycle %0d: first sample %0d, %0d rows",
-                 phase_name, band.index, band.half, cycle, band.klo, band.rows);
+        $display("[%0s] band %0d filled into half %0d at cycle %0d: %0s fill from sample %0d",
+                 phase_name, band.index, band.half, cycle, band.fill_random ? "random" : "zero",
+                 band.klo_c);
+        $display("[%0s] band %0d: klo %0d, %0d rows", phase_name, band.index, band.klo, band.rows);
       end
     end
   endtask
@@ -472,7 +560,7 @@ module tb_pwb_taps;
       if (!lane1) seen_lane1_off++;
 
       // Tell the checker the pass's first sample
-      pass_klos.push_back(band.klo);
+      pass_klos.push_back(band.klo_c);
       pass_halves.push_back(band.half[0]);
 
       for (int step = 0; step < band.rows; step++) begin
@@ -673,8 +761,8 @@ module tb_pwb_taps;
   end
 
   // Run bands of one kind with the given stall rates, then wait for every sum
-  task automatic run_phase(string name, int bands, int max_rows, bit edges, bit stray, int ready,
-                           int gaps, int fill_gaps, int samples);
+  task automatic run_phase(string name, int bands, int max_rows, place_t place, bit stray,
+                           int ready, int gaps, int fill_gaps, int samples);
     band_t list[$];
     int phase_start;
     int phase_sums;
@@ -699,7 +787,7 @@ module tb_pwb_taps;
     $display("[%0s] start at cycle %0d: %0d bands, up to %0d rows, %0d samples", name, cycle,
              bands, max_rows, samples);
     for (int band = 0; band < bands; band++) begin
-      list.push_back(make_band(band_count % 2, max_rows, edges, stray));
+      list.push_back(make_band(band_count % 2, max_rows, place, stray));
     end
     foreach (list[index]) fill_queue.push_back(list[index]);
     last_progress = cycle;
@@ -733,7 +821,7 @@ module tb_pwb_taps;
     fill_gap_percent = 0;
     measuring = 1'b0;
     $display("[flush] start at cycle %0d", cycle);
-    band = make_band(band_count % 2, 60, 1'b0, 1'b0);
+    band = make_band(band_count % 2, 60, ANYWHERE, 1'b0);
     fill_queue.push_back(band);
     wait_cycles = CHANNELS * CHAN_WORDS + $urandom_range(20, 200);
     fork
@@ -784,7 +872,17 @@ module tb_pwb_taps;
         seen_inside, seen_last_sample, seen_before_first);
     $display("coverage: %0d in-aperture taps reading across a word, %0d window jumps within a pass",
              seen_crossing, mid_pass_seeks);
+    $display("coverage: %0d bands with klo below 0, %0d taps reading above klo + 511 in them",
+             seen_below_zero, seen_above_unclipped);
+    $display("coverage: %0d taps reading past the last sample, %0d of them also past the half",
+             seen_past_end, seen_past_half);
+    $display("coverage: %0d bands longer than a fit test against klo allows", seen_longer_bands);
+    $display("coverage: %0d random fills, %0d empty fills", seen_random_fills, seen_empty_fills);
     if (seen_last_sample == 0 || seen_before_first == 0) fail("the recording edges were not read");
+    if (seen_above_unclipped == 0) begin
+      fail("no tap read a sample that only a half from sample 0 holds");
+    end
+    if (seen_past_half == 0) fail("no tap read past both the last sample and its half");
     $display("%0d passed, %0d failed", passed, failed);
 `ifdef VERILATOR
     if (failed != 0) $fatal(1);
@@ -799,16 +897,18 @@ module tb_pwb_taps;
     repeat (4) @(posedge aclk);
 
     // Each phase is one job with its own sample count
-    run_phase("throughput", 4, 430, 1'b0, 1'b0, 100, 0, 0, $urandom_range(2048, 8192));
+    run_phase("throughput", 4, 430, ANYWHERE, 1'b0, 100, 0, 0, $urandom_range(2048, 8192));
     if (start_count == 0) fail("no pass start was measured");
     if (start_worst > START_LIMIT) begin
       fail($sformatf("pass start took %0d cycles, more than %0d", start_worst, START_LIMIT));
     end
-    run_phase("stalls", 4, 40, 1'b0, 1'b0, 60, 20, 10, $urandom_range(64, 8192));
-    run_phase("edges", 8, 30, 1'b1, 1'b0, 80, 10, 0, $urandom_range(64, 400));
-    run_phase("stray", 3, 40, 1'b0, 1'b1, 85, 5, 0, $urandom_range(1024, 8192));
+    run_phase("stalls", 4, 40, ANYWHERE, 1'b0, 60, 20, 10, $urandom_range(64, 8192));
+    run_phase("edges", 8, 30, EDGES, 1'b0, 80, 10, 0, $urandom_range(64, 400));
+    run_phase("below zero", 3, 1000, BELOW_ZERO, 1'b0, 80, 10, 0, $urandom_range(1024, 8192));
+    run_phase("past end", 3, 1000, PAST_END, 1'b0, 80, 10, 0, $urandom_range(600, 2000));
+    run_phase("stray", 3, 40, ANYWHERE, 1'b1, 85, 5, 0, $urandom_range(1024, 8192));
     run_flush();
-    run_phase("after flush", 2, 30, 1'b0, 1'b0, 90, 5, 0, $urandom_range(64, 8192));
+    run_phase("after flush", 2, 30, ANYWHERE, 1'b0, 90, 5, 0, $urandom_range(64, 8192));
     finish_run();
   end
 
