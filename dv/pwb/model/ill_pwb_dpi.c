@@ -4,9 +4,8 @@
 #include <stdlib.h>
 #include <string.h>
 
-#include "svdpi.h"
-
 #include "ill_pwb_chan.h"
+#include "ill_pwb_dpi.h"
 #include "ill_pwb_model.h"
 
 #define PAGE_BITS 12
