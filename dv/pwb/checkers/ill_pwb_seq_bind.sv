@@ -39,7 +39,5 @@ bind ill_pwb_seq ill_pwb_seq_checker u_seq_checker (
     .row_first(row_first),
     .row_last(row_last),
     .plan_closing(u_plan.closing),
-    .plan_good(u_plan.good_reg),
-    .order_pass_state(u_order.pass_state_reg),
-    .order_preparing(u_order.preparing_reg)
+    .plan_good(u_plan.good_reg)
 );

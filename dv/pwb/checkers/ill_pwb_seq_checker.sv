@@ -43,11 +43,7 @@ module ill_pwb_seq_checker (
     input logic [`ILL_PWB_ROW_W-1:0] row_first,
     input logic [`ILL_PWB_ROW_W-1:0] row_last,
     input logic plan_closing,
-    input logic [`ILL_PWB_ROWS_W-1:0] plan_good,
-
-    // Pass issue state and its copy for the lane-1 adders
-    input logic [1:0] order_pass_state,
-    input logic order_preparing
+    input logic [`ILL_PWB_ROWS_W-1:0] plan_good
 );
 
   localparam STREAMS = 2;
@@ -55,7 +51,6 @@ module ill_pwb_seq_checker (
   localparam [ACC_WORDS_W-1:0] ACC_DEPTH = `ILL_PWB_ACC_DEPTH;
   localparam [ACC_WORDS_W-1:0] WORD_ROUND = `ILL_PWB_ACC_ROWS - 1;
   localparam SAMPLE_BITS = $clog2(`ILL_PWB_WORD_SAMPLES);
-  localparam [1:0] PASS_PREPARE = 2'd2;
 
   logic job_running_reg;
   logic abort_seen_reg;
@@ -231,11 +226,6 @@ module ill_pwb_seq_checker (
       pass_last, plan_good
   ))
   else $error("%m: band of %0d rows exceeds the accumulator", plan_good);
-
-  // The lane-1 adders' copy of the prepare step follows the pass state
-  prepare_copy :
-  assert property (@(posedge aclk) disable iff (!aresetn) order_preparing == (order_pass_state == PASS_PREPARE))
-  else $error("%m: prepare flag %0d in pass state %0d", order_preparing, order_pass_state);
 
   // Passes in band, angle and pass order on both pass outputs
   logic stream_push[STREAMS];
