@@ -93,14 +93,13 @@ module ill_pwb_seq_order (
   reg [`ILL_PWB_FD_W-1:0] fill_data_reg;
 
   reg [PASS_W-1:0] pass_state_reg;
-  reg preparing_reg;
   reg [`ILL_PWB_PE_W-1:0] pass_entry_reg;
   reg pass_half_reg;
   reg [`ILL_PWB_ROW_A_W-1:0] row_a_reg;
   reg [`ILL_PWB_COL_A_W-1:0] col_a_reg;
   reg [TX_W-1:0] col_a_triple_reg;
   reg [TX_W-1:0] tx0_reg;
-  reg [TX_W-1:0] tx1_reg;
+  reg [TX_W-1:0] lane_tx_reg;
   reg [ADDR_W-1:0] seg0_reg;
   reg [ADDR_W-1:0] seg1_reg;
   reg [`ILL_PWB_XPOS_W-1:0] x_reg;
@@ -344,6 +343,8 @@ module ill_pwb_seq_order (
       end
       PASS_PREPARE: begin
         col_a_triple_reg <= col_a_wide + col_a_double;
+        lane_tx_reg <= q2 ? col_a_double : col_a_wide;
+        seg1_reg <= seg0_reg + lane_stride_wide;
         x_reg <= x_first;
         column_reg <= {COLUMN_W{1'b0}};
         lane1_reg <= !lane1_limit_reg[COLUMN_W-1];
@@ -353,6 +354,7 @@ module ill_pwb_seq_order (
         if (pass_issue) begin
           tx0_reg <= tx0_reg + tx_step;
           seg0_reg <= seg0_reg + stride_wide;
+          seg1_reg <= seg1_reg + stride_wide;
           x_reg <= x_reg + {{(`ILL_PWB_XPOS_W - XSTEP_W) {1'b0}}, x_step};
           column_reg <= column_next;
           lane1_reg <= ($signed(column_next) <= $signed(lane1_limit_reg));
@@ -360,35 +362,6 @@ module ill_pwb_seq_order (
         end
       end
     endcase
-  end
-
-  // Flag the prepare step in a register of its own for the lane-1 adders,
-  // which take their operands by it. Decoded from the pass state, the select
-  // fanned out too far to meet the clock.
-  always @(posedge aclk) begin
-    if (!aresetn || flush) begin
-      preparing_reg <= 1'b0;
-    end else begin
-      preparing_reg <= (pass_state_reg == PASS_LOAD);
-    end
-  end
-
-  // Step lane 1's transmit term
-  always @(posedge aclk) begin
-    if (preparing_reg) begin
-      tx1_reg <= tx0_reg + (q2 ? col_a_double : col_a_wide);
-    end else if (pass_issue) begin
-      tx1_reg <= tx1_reg + tx_step;
-    end
-  end
-
-  // Step lane 1's segment address
-  always @(posedge aclk) begin
-    if (preparing_reg) begin
-      seg1_reg <= seg0_reg + lane_stride_wide;
-    end else if (pass_issue) begin
-      seg1_reg <= seg1_reg + stride_wide;
-    end
   end
 
   // Drive the pass and segment outputs
@@ -420,7 +393,7 @@ module ill_pwb_seq_order (
   always @(posedge aclk) begin
     if (pass_issue) begin
       pass_data_reg[`ILL_PWB_PD_TX0] <= tx0_reg;
-      pass_data_reg[`ILL_PWB_PD_TX1] <= tx1_reg;
+      pass_data_reg[`ILL_PWB_PD_TX1] <= tx0_reg + lane_tx_reg;
       pass_data_reg[`ILL_PWB_PD_ROW_A] <= row_a_reg;
       pass_data_reg[`ILL_PWB_PD_ROW0] <= pass_row0;
       pass_data_reg[`ILL_PWB_PD_ROWS] <= pass_entry_reg[`ILL_PWB_PE_ROWS];
