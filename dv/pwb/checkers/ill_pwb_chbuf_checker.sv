@@ -16,9 +16,8 @@ module ill_pwb_chbuf_checker (
     input logic [1:0] half_filled,
     input logic [1:0] half_release,
 
-    // Samples per channel. Without it, every word from sample 0 up counts as
-    // recorded.
-    input logic [`ILL_PWB_SAMPLES_W-1:0] samples = `ILL_PWB_MAX_SAMPLES,
+    // Samples per channel, for the words that hold recorded samples
+    input logic [`ILL_PWB_SAMPLES_W-1:0] samples,
 
     // Passes in the order the array runs them, for the window each half holds
     input logic pass_valid,
