@@ -105,7 +105,7 @@ make lint test elab mutants coverage formal
 | `make coverage` | Line and branch coverage of the engine's RTL under Verilator, with the cover points, failing on a cover point that is missed and not waived. The beamformer is not measured yet |
 | `make formal` | SymbiYosys proofs of the engine's FIFO, job queue, job start, read requests, DMA abort, tile buffer ownership and record order. The beamformer has no proof yet |
 | `make synth` | Synthesis of both builds and of the beamformer at the ASAP7 slow corner at 360 MHz, with a timing and area summary |
-| `make pnr` | Synthesis, then place and route of both builds on ASAP7 at 360 MHz with the stock OpenROAD flow scripts, and the layout figures. It runs outside CI |
+| `make pnr` | Synthesis, then place and route of both builds on ASAP7 at 360 MHz with the stock OpenROAD flow scripts, keeping the units and the peak unit's parts as modules, and the layout figures. It runs outside CI |
 | `make signoff` | After `make pnr`: equivalence of each synthesized netlist with its RTL unit by unit, equivalence of each routed netlist with its RTL as a whole, and the smoke test on each synthesized netlist started from unknown values |
 
 The team's own tools (simulator, synthesis, place and route, equivalence) are named only in [tools/](tools/README.rst), which gives their versions and which step each runs. The C models need a C11 compiler, and the cross-checks need Python with numpy and scipy, which `.ci/run` installs into a virtual environment under `build/` and `make test` then uses.
@@ -128,12 +128,12 @@ Each figure names the make target that measured it. Targets are the requirements
 | Mean strain error | at most 0.1 percentage point | 0.0002 to 0.0042 on the engine, 0.0000 in the model check | up to 0.036 on the engine, 0.0045 in the model check | `make test` (`tracking_rtl`, model check) |
 | Mean strain error, bmode kernels sized to the speckle | at most 0.1 percentage point | | up to 0.031 on the engine, 0.0042 in the model check | `make test` (`tracking_rtl_sized`, model check) |
 | Peak unit on near ties, cycles per lag | the specification's worst case, 3.1 on full groups | 2.97 on full groups, 17.6 with one lag a row (peak unit span), 0.25 with no near tie | 2.18 on 8-line rows, 15.0 with one lag a row (peak unit span), 0.25 with no near tie | `make test` (`near_ties`) |
-| Worst setup slack at 2.78 ns, slow corner, before layout | 0 or more | +17.8 ps (correlation array energy lanes), 0 failing endpoints | +9.7 ps (peak unit reciprocal square root), 0 failing endpoints | `make synth` |
-| Cells and area after synthesis | | 534,162 cells, 137,548 um2 (peak unit 174,508 cells, 26,417 um2) | 549,031 cells, 126,380 um2 (peak unit 174,939 cells, 26,396 um2) | `make synth` |
+| Worst setup slack at 2.78 ns, slow corner, before layout | 0 or more | +10.8 ps (correlation array lane products), 0 failing endpoints | +36.5 ps (correlation array lane products), 0 failing endpoints | `make synth` |
+| Cells and area after synthesis, units and the peak unit's parts kept as modules | | 538,231 cells, 137,640 um2 (peak unit 180,115 cells, 26,752 um2) | 554,936 cells, 126,803 um2 (peak unit 180,014 cells, 26,745 um2) | `make synth` |
 | Layout at 2.78 ns, WC and BC corners, full size: router DRC violations and unrouted nets | 0 | 0 and 0 | 0 and 0 | `make pnr` |
-| Layout: worst setup and hold slack, WC corner | 0 or more | +307.0 ps and +39.7 ps | +357.4 ps and +28.2 ps | `make pnr` |
-| Layout: worst setup and hold slack, BC corner | 0 or more | +1171.0 ps and +14.3 ps | +1181.5 ps and +10.8 ps | `make pnr` |
-| Layout: area, utilization and cells after routing | | 142,201 um2, 52%, 580,479 cells and 30 macros | 131,201 um2, 52%, 597,150 cells and 26 macros | `make pnr` |
+| Layout: worst setup and hold slack, WC corner | 0 or more | +264.4 ps and +43.8 ps | +344.5 ps and +42.6 ps | `make pnr` |
+| Layout: worst setup and hold slack, BC corner | 0 or more | +1261.8 ps and +16.9 ps | +1257.8 ps and +3.9 ps | `make pnr` |
+| Layout: area, utilization and cells after routing | | 142,279 um2, 51%, 581,926 cells and 30 macros | 131,465 um2, 52%, 598,519 cells and 26 macros | `make pnr` |
 | Synthesized netlist equal to its RTL, unit by unit | proved | 8 of 9 units proved (the correlation array, 242,796 cells, in 1,065 s), the peak unit undecided at its 1,500 s budget with 5,039 compare points open (FAIL) | 9 of 9 units proved (the correlation array in 824 s, the peak unit in 770 s) | `make signoff` (`equiv-units-rf`, `equiv-units-bmode`) |
 | Routed netlist equal to its RTL | proved | not run on this layout (undecided on an earlier RTL, see known issues) | not run on this layout | `make signoff` (`equiv-rf`, `equiv-bmode`) |
 | Synthesized netlist, smoke test from unknown values | passes, control outputs known after reset | PASS, outputs known on all 3,026 cycles after reset | PASS, outputs known on all 3,164 cycles after reset | `make signoff` (`gate-rf`, `gate-bmode`) |
@@ -172,7 +172,7 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 3. `strain_windows` on the bmode build (seed 370, listed as known) fails in 11 of its 15 jobs with a zeroed band, worst 1.36 points at W 31. The mean window spreads each zero band of frame A into the kernels beside it, which are then no longer near zero energy, pass the NCC mask and carry displacement errors of about 25 samples. Jobs without a band stay within 0.06 points, and every record matches the model.
 4. Peak unit speed on near ties: a near tie holds the search for 8 cycles, so data on which nearly every comparison is a near tie runs at up to 3.1 cycles per lag on rows of full groups and up to 18 cycles per lag with one lag a row, against 0.25 with no near tie. In `near_ties` the one-lag-a-row rf job measures 17.6 cycles per lag over the peak unit's span and 18.16 by `JOB_CYCLES`, which also counts the first fill and the record writes. Rows of a single group stall for about 10 cycles each on the decision latency. Results stay exact.
 5. bmode mean window of 256 samples: each fetched line spends 32 cycles in the mean stage before its first output, so at D = 1 the fills no longer hide behind compute (the bmode reference job at M = 256 took 791,693 cycles and 95.4% busy in a run before the last change to the mean stage). A fill also waits for the mean stage to be idle. The mean stage's 2,048-bit delay line is built from flip-flops.
-6. Timing margins before layout are small: +17.8 ps in rf, on the correlation array's energy lanes, and +9.7 ps in bmode, on the peak unit's reciprocal square root (`make synth`). After layout the worst setup slack at the WC corner is +307.0 ps and +357.4 ps (`make pnr`).
+6. Timing margins before layout are small: +10.8 ps in rf and +36.5 ps in bmode, both on the correlation array's lane products (`make synth`). After layout the worst setup slack at the WC corner is +264.4 ps and +344.5 ps, and the worst hold slack at the BC corner in bmode is +3.9 ps (`make pnr`).
 7. The record-order proofs are bounded (22 cycles for the strain estimator and 15 for the record writer, columns of up to 3 kernels), the RAM-backed FIFO with the real wrapper at a depth of 64 is proved for 12 cycles (unbounded at depths 4 and 8 with a model of the wrapper), the progress proof covers only the start of a job, and the tile ownership proof models the kernel descriptor stage and the pyramid writer by their rules. Simulation checks the same properties in every test.
 8. The simulator and Verilator draw different random streams from one seed, so a seed does not reproduce the same case in both. `accuracy_rtl` draws the frames of its second and third cases after the first job completes, so its data changes when the engine's cycle counts change.
 9. The DMA read splitter wraps above 16,384 bytes per line, the specification's limit, which the sequencer never exceeds.
