@@ -55,6 +55,8 @@ PNR_RUN = mkdir -p $(PNR_RESULTS) && \
 
 # Gate-level simulation
 # Netlists run from unknown values with the kit's cell models and no timing.
+# The kit's empty.v gives the tap, fill and decap cells as modules without
+# ports, so a routed netlist that still holds them runs as it is written.
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(addprefix -v ,$(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v)
 GATE_SIM = $(SIM_CMD) -nospecify $(GATE_CELLS) -f dv/gate/gate.f
