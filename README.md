@@ -158,8 +158,8 @@ The throughput figures come from a memory that answers reads after 40 cycles and
 | Error RMS below the output RMS on speckle: 1 angle and 5 angles, 4 and 8 samples per period | at least 40 dB | 48.4 and 57.6 dB (1 angle), 47.2 and 54.1 dB (5 angles) | `make test` (model check) |
 | Point targets, 12 unsteered and 12 at 8 degrees: peak pixel and amplitude against the double path | same pixel, within 0.1 dB | 24 of 24 at the same pixel, at most 0.014 dB | `make test` (model check) |
 | Double path against an independent numpy delay-and-sum, 2 angles, q = 2, 40 by 600 pixels | agree | PASS (also the fixed path bit for bit, the band plan and the receive rounding) | `make test` (`scripts/pwb_crosscheck.py`) |
-| Worst setup slack at 2.78 ns, slow corner, before layout | 0 or more | +39.4 ps (delay generator's step loop), 0 failing endpoints | `make synth` (`synth-pwb`) |
-| Cells and area after synthesis | | 1,319,990 cells, 355,222 um2 (tap array 817,330 cells and 117,034 um2, delay generator 437,336 cells and 59,191 um2; 32 channel-buffer and 24 accumulator macros and 6 register files) | `make synth` (`synth-pwb`) |
+| Worst setup slack at 2.78 ns, slow corner, before layout | 0 or more | +21.7 ps (sequencer's lane-1 segment address), 0 failing endpoints | `make synth` (`synth-pwb`) |
+| Cells and area after synthesis | | 1,311,578 cells, 354,731 um2 (tap array 811,364 cells and 116,754 um2, delay generator 435,103 cells and 59,003 um2; 32 channel-buffer and 24 accumulator macros and 6 register files) | `make synth` (`synth-pwb`) |
 | Top-level tests and unit testbenches | all pass | 40 of 40 top-level runs and 7 of 7 unit testbench runs (delay generator, tap array, compounder) pass, none listed as known | `make test` |
 | Mutants caught | all, at most two waived | 28 of 30 killed by their tests, b23 proved equivalent with eqy, b19 waived with its reason (the reset value of the channel buffer's read-half select, which every read loads before use) | `make mutants` |
 
