@@ -68,3 +68,6 @@ EQUIV_THREADS ?= 4
 # black boxes, and each part of a unit alone with the parts inside it as black
 # boxes, and prints a table of the jobs in the work folder's results.tsv.
 EQUIV_UNITS_RUN = python3 tools/equiv_units.py $(1) $(2) $(3) $(4) $(5) $(EQUIV_THREADS)
+# Deliberate faults of tools/equiv_faults.tsv, each applied to a copy of a
+# synthesized netlist and proved by its own job, which must end unequal
+EQUIV_FAULTS_RUN = python3 tools/equiv_faults.py tools/equiv_faults.tsv $(BUILD) $(BUILD)/equiv-faults $(EQUIV_THREADS)
