@@ -135,13 +135,14 @@ layout-%:
 
 # Sign-off checks after make pnr
 # Each synthesized and each routed netlist is proved equal to its RTL unit by
-# unit and part by part, and each synthesized netlist runs the smoke test
-# from unknown values with its control outputs checked from reset on. Every
-# check runs, the tables of the proofs are printed at the end, and a missing
-# table or a job that is not equal fails the target.
-.PHONY: signoff
+# unit and part by part, and runs the smoke test from unknown values with its
+# control outputs checked from reset on. Every check runs, the tables of the
+# proofs are printed at the end, and a missing table or a job that is not
+# equal fails the target.
+.PHONY: signoff equiv-faults
 
-SIGNOFF_CHECKS = $(addprefix equiv-units-,$(BUILDS)) $(addprefix equiv-,$(BUILDS)) $(addprefix gate-,$(BUILDS))
+SIGNOFF_CHECKS = $(addprefix equiv-units-,$(BUILDS)) $(addprefix equiv-,$(BUILDS)) \
+  $(addprefix gate-synth-,$(BUILDS)) $(addprefix gate-,$(BUILDS))
 
 signoff:
 	@status=0; \
@@ -165,6 +166,12 @@ equiv-units-%:
 # tree, buffers and hold repair
 equiv-%:
 	$(call EQUIV_UNITS_RUN,ill_ste_$*,rtl/ill_ste_$*.f,$(BUILD)/pnr/$*/results/asap7/ill_ste_$*/base/6_final.v,$(BUILD)/synth/$*/stages,$(BUILD)/equiv/$*)
+
+# Deliberate faults in copies of the synthesized netlists
+# Each is a test bug, never a part of the design, and its job must find it
+# unequal.
+equiv-faults:
+	$(EQUIV_FAULTS_RUN)
 
 # Gate-level smoke test from unknown values
 # gate-<build> runs the routed netlist of make pnr, the one that is taped out,
