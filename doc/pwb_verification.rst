@@ -202,7 +202,7 @@ Checkers and mutants
 
 Each unit carries a bound checker in ``dv/pwb/checkers`` with its handshake, queue and ownership rules and the invariants of the plan: every receive value equals rx64, every weight follows the index rule, no in-aperture tap of a valid lane needs a word of recorded samples outside its half, no accumulator word is written twice by one angle of a band, each entry is updated in angle order, fills and output bursts keep their shapes, and nothing is issued after an error. The delay generator, tap array and compounder also have their own testbenches in ``dv/pwb/unit``.
 
-``dv/pwb/mutants.tsv`` holds thirty deliberate one-line faults of the beamformer, drawn by ``scripts/mutants.py draw --block pwb`` with ``shuf`` across its seven units, and ``make mutants`` runs them as it runs the engine's. The first run left eight survivors. Four reset-value faults (rows b04, b05, b16 and b21) were then caught by new checker properties: no pass ready or row valid while the delay generator is held in reset, every bank read issued from a grant, ``irq`` low in the first cycle after reset, and a sample window empty after a reset or flush. Row b12 stalled the compounder unit test in a wait without a watchdog, and that wait now ends on a cycle count. Row b14 offered a segment with unknown fields after reset, on which the DMA checker looped until the simulator ran out of memory, and the checker now refuses such a segment. Row b23, a default of the interrupt causes that the next lines overwrite bit by bit, is proved equivalent by ``dv/pwb/formal/ill_pwb_regs_irq_set.eqy``. Row b19, the reset value of the channel buffer's read-half select, is waived with its reason: every read loads the select before its data is used, and a proof would need the tap array's read timing.
+``dv/pwb/mutants.tsv`` holds thirty deliberate one-line faults of the beamformer, drawn by ``scripts/mutants.py draw --block pwb`` with ``shuf`` across its seven units, and ``make mutants`` runs them as it runs the engine's. The first run left eight survivors. Four reset-value faults (rows b04, b05, b16 and b21) were then caught by new checker properties: no pass ready or row valid while the delay generator is held in reset, every bank read issued from a grant, ``irq`` low in the first cycle after reset, and a sample window empty after a reset or flush. Row b12 stalled the compounder unit test in a wait without a watchdog, and that wait now ends on a cycle count. Row b14 offered a segment with unknown fields after reset, on which the DMA checker looped until the simulator ran out of memory, and the checker now refuses such a segment. Row b23, a default of the interrupt causes that the next lines overwrite bit by bit, is proved equivalent by ``dv/pwb/formal/ill_pwb_regs_irq_set.eqy``. Row b19, the reset value of the channel buffer's read-half select, is waived with its reason: every read loads the select before its data is used, and a proof would need the tap array's read timing. Row b17 first reversed the step of the order unit's lane-1 transmit accumulator. That accumulator was later replaced by lane 0's term plus a per-entry offset, so the row was moved by hand to that sum, with the same fault of an adder turned into a subtractor.
 
 Limits
 ------
