@@ -130,7 +130,7 @@ The beamformer's plan was reviewed in the same way before its design work, and i
    * - B1
      - Reference job at +8 degrees with t0 = 0 and Ns = 2,048: the last band's channel range reaches about sample 2,222, so a fill of 512 samples from klo reads the start of the next channel's line, or past the end of the data of channel 127 of the last angle. With t0 > 0 the first band starts below sample 0, and with Ns = 64 most of a fill belongs to other channels.
      - high
-     - A fill reads only the recorded samples max(klo, 0) to min(klo + 511, Ns - 1). Samples outside 0 to Ns - 1 read as zero in the taps, and an empty fill reads nothing and still completes.
+     - A fill reads only the recorded samples klo_c = max(klo, 0) to min(klo_c + 511, Ns - 1), and the half starts at klo_c (see B8). Samples outside 0 to Ns - 1 read as zero in the taps, and an empty fill reads nothing and still completes.
      - ``fill_past_end``, ``band_edges``, ``samples_64`` and ``samples_8192``, with the testbench memory failing any read beat that holds no recorded sample, and the DMA checker's read-range assertion
    * - B2
      - A transmit term rounded to T/16 is the same for all 128 taps of a pixel, so its error does not average out, and one steered angle at four samples per period misses the 40 dB accuracy target.

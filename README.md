@@ -181,4 +181,4 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 12. The saturations of the record's displacements (`sat(u * D, 20)` and `sat(v, 14)`) cannot act on a legal job. The largest displacements reach about 398,000 and 6,800 in 1/256 units against limits of 524,287 and 8,191, so no test exercises those saturators.
 13. The beamformer is not released. Its formal proofs, layout, routed-netlist equivalence and gate-level simulation have not been run. Its testbench now runs under Verilator: `make coverage-pwb` ran the 41 top-level tests of `dv/pwb/tb/tests.list` and the 7 runs of its unit testbenches, all of which passed, and measured 99.4% of its RTL lines (1,850 of 1,862) and 100% of its branches (778 of 778). Every unit is at 100% but the tap array (96.4% of lines) and the square root that the delay generator and the planner share (88.7% of lines); the 12 lines left are the bodies of the constant functions that size the adder tree and the square root, which run at elaboration only. These figures are not part of `make coverage` or CI yet, and the beamformer has no cover properties of its own.
 14. The beamformer's largest column count is 255, not 256: with q = 2 the 256th column would lie half a pitch past the last element, and with q = 1 far beyond it, so the `COLUMNS` rule refuses it.
-15. Synthesis estimates +2 ps of setup slack for the beamformer after layout on its worst path (the delay generator's step loop, which feeds back every row), so its layout may need that loop restructured.
+15. Synthesis meets the beamformer's clock by +21.7 ps (the sequencer's lane-1 segment address adder) but estimates only +8.0 ps after layout, on the delay generator's step loop, which feeds back every row (`make synth-pwb`). Its layout may need that loop restructured.
