@@ -6,7 +6,7 @@ illadopsis-ste is a speckle-tracking displacement and strain engine for cardiac 
 
 Two builds come from one source: `ill_ste_rf` takes 16-bit signed RF and runs up to three levels, and `ill_ste_bmode` takes 8-bit log-compressed envelope and runs up to two.
 
-The repository also holds the first companion block of the family, the plane-wave receive beamformer `ill_pwb_top` (see [Plane-wave beamformer](#plane-wave-beamformer)). It is usable alone and shares only the family cells (`ill_fifo`, `ill_skid`, `ill_ram_sp`, `ill_ram_1r1w`, `ill_dma_rd`, `ill_dma_realign`) with the engine. It is not released: its coverage, proofs, layout and sign-off have not been run.
+The repository also holds the first companion block of the family, the plane-wave receive beamformer `ill_pwb_top` (see [Plane-wave beamformer](#plane-wave-beamformer)). It is usable alone and shares only the family cells (`ill_fifo`, `ill_skid`, `ill_ram_sp`, `ill_ram_1r1w`, `ill_dma_rd`, `ill_dma_realign`) with the engine. It is not released: its proofs, layout and sign-off have not been run, and its coverage (`make coverage-pwb`) is not yet part of CI.
 
 ## Block diagram
 
@@ -102,11 +102,13 @@ make lint test elab mutants coverage formal
 | `make test` | The unit testbenches, every top-level test of `dv/tb/tests.list` and `dv/pwb/tb/tests.list` against the C models, the engine model's accuracy and tracking measurement with the double-path cross-check, and the beamformer model's accuracy and point targets with its numpy cross-check. Every target figure is checked, and a miss fails the target unless it is listed in `dv/tb/known_targets.list` |
 | `make elab` | Elaboration of both builds and of the beamformer with no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The deliberate one-line faults of `dv/mutants.tsv` (engine) and `dv/pwb/mutants.tsv` (beamformer), each applied to a copy of the RTL and run against its tests, or proved equivalent with eqy |
-| `make coverage` | Line and branch coverage of the engine's RTL under Verilator, with the cover points, failing on a cover point that is missed and not waived. The beamformer is not measured yet |
+| `make coverage` | Line and branch coverage of the engine's RTL under Verilator, with the cover points, failing on a cover point that is missed and not waived |
+| `make coverage-pwb` | Line and branch coverage of the beamformer's RTL under Verilator. It is not part of CI yet |
 | `make formal` | SymbiYosys proofs of the engine's FIFO, job queue, job start, read requests, DMA abort, tile buffer ownership and record order. The beamformer has no proof yet |
 | `make synth` | Synthesis of both builds and of the beamformer at the ASAP7 slow corner at 360 MHz, with a timing and area summary |
 | `make pnr` | Synthesis, then place and route of both builds on ASAP7 at 360 MHz with the stock OpenROAD flow scripts, keeping the units and the peak unit's parts as modules, and the layout figures. It runs outside CI |
-| `make signoff` | After `make pnr`: equivalence of each synthesized netlist with its RTL unit by unit, equivalence of each routed netlist with its RTL as a whole, and the smoke test on each synthesized netlist started from unknown values |
+| `make signoff` | After `make pnr`: equivalence of each synthesized and each routed netlist with its RTL, one job for each unit and for each part of the peak unit, and the smoke test on each routed and each synthesized netlist started from unknown values. It prints a table of every proof job with its verdict, cells and time, and fails on any job that is not equal |
+| `make equiv-faults` | Deliberate faults in copies of the synthesized rf netlist, each of which its proof job must find unequal |
 
 The team's own tools (simulator, synthesis, place and route, equivalence) are named only in [tools/](tools/README.rst), which gives their versions and which step each runs. The C models need a C11 compiler, and the cross-checks need Python with numpy and scipy, which `.ci/run` installs into a virtual environment under `build/` and `make test` then uses.
 
@@ -134,9 +136,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | Layout: worst setup and hold slack, WC corner | 0 or more | +264.4 ps and +43.8 ps | +344.5 ps and +42.6 ps | `make pnr` |
 | Layout: worst setup and hold slack, BC corner | 0 or more | +1261.8 ps and +16.9 ps | +1257.8 ps and +3.9 ps | `make pnr` |
 | Layout: area, utilization and cells after routing | | 142,279 um2, 51%, 581,926 cells and 30 macros | 131,465 um2, 52%, 598,519 cells and 26 macros | `make pnr` |
-| Synthesized netlist equal to its RTL, unit by unit | proved | 8 of 9 units proved (the correlation array, 242,796 cells, in 1,065 s), the peak unit undecided at its 1,500 s budget with 5,039 compare points open (FAIL) | 9 of 9 units proved (the correlation array in 824 s, the peak unit in 770 s) | `make signoff` (`equiv-units-rf`, `equiv-units-bmode`) |
-| Routed netlist equal to its RTL | proved | not run on this layout (undecided on an earlier RTL, see known issues) | not run on this layout | `make signoff` (`equiv-rf`, `equiv-bmode`) |
-| Synthesized netlist, smoke test from unknown values | passes, control outputs known after reset | PASS, outputs known on all 3,026 cycles after reset | PASS, outputs known on all 3,164 cycles after reset | `make signoff` (`gate-rf`, `gate-bmode`) |
+| Synthesized netlist equal to its RTL, unit by unit and part by part | proved | 26 of 26 jobs equal (9 units and 17 parts of the peak unit, the largest the correlation array, 240,837 cells, in 1,372 s) | 26 of 26 jobs equal (the correlation array, 243,775 cells, in 781 s) | `make signoff` (`equiv-units-rf`, `equiv-units-bmode`) |
+| Routed netlist equal to its RTL, unit by unit and part by part | proved | 16 of 26 jobs equal, 10 refused on 45 port bits that layout cut from their drivers (MISS) | 17 of 26 jobs equal, 9 refused on 19 cut port bits (MISS) | `make signoff` (`equiv-rf`, `equiv-bmode`) |
+| Routed and synthesized netlists, smoke test from unknown values | passes, control outputs known after reset | PASS on both, outputs known on all 3,026 cycles after reset | PASS on both, outputs known on all 3,164 cycles after reset | `make signoff` (`gate-rf`, `gate-bmode`, `gate-synth-rf`, `gate-synth-bmode`) |
 | Mutants caught | all, at most two waived | 28 of 30 killed by their tests, 2 proved equivalent with eqy (m06 and m14), 0 not killed | | `make mutants` |
 | RTL line and branch coverage, both builds together | 90% | 99.8% of lines, 99.4% of branches, no exclusions | | `make coverage` |
 | Cover points hit | all | 20 of 20 | | `make coverage` |
@@ -176,8 +178,8 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 7. The record-order proofs are bounded (22 cycles for the strain estimator and 15 for the record writer, columns of up to 3 kernels), the RAM-backed FIFO with the real wrapper at a depth of 64 is proved for 12 cycles (unbounded at depths 4 and 8 with a model of the wrapper), the progress proof covers only the start of a job, and the tile ownership proof models the kernel descriptor stage and the pyramid writer by their rules. Simulation checks the same properties in every test.
 8. The simulator and Verilator draw different random streams from one seed, so a seed does not reproduce the same case in both. `accuracy_rtl` draws the frames of its second and third cases after the first job completes, so its data changes when the engine's cycle counts change.
 9. The DMA read splitter wraps above 16,384 bytes per line, the specification's limit, which the sequencer never exceeds.
-10. Equivalence of the synthesized netlists is proved unit by unit for every unit of bmode and for every unit of rf but its peak unit (`make signoff`, `equiv-units-rf` and `equiv-units-bmode`). The rf peak unit (174,508 cells) stayed undecided at the 1,500 s budget with 5,039 compare points open, while the bmode peak unit was proved in 770 s. A second run of the rf peak unit alone, with a 1,800 s budget on 6 threads, left 4,436 points open. The whole routed netlist is not proved. It is flat, with the clock tree, buffers and hold repair, so it cannot be split into units, and on an earlier RTL the proof of the whole routed netlist stopped at its budget with 46,539 points open in rf (2,400 s) and 24,126 in bmode (1,500 s). It was not run on this layout. The unit proofs cover the wiring between the units at the pins of the black boxes in every job, but a claim for the whole netlist rests on combining them, which the tool does not do. In the jobs of units whose RTL leaves values unknown (default branches), those values may take any value. In a first attempt at a proof of the routed netlist unit by unit, synthesis also kept the peak unit's parts (comparators, tree, running best, exact path, ring, neighbour and NCC stages, reciprocal square root and carry-save reductions) as modules, and every job of both synthesized netlists was proved (35 of 35 in rf in 958 s, 35 of 35 in bmode in 1,149 s, the largest part 38,413 cells). The layout of those netlists with the module hierarchy kept stopped in global routing in both builds, on congestion at the exact path's kept difference reduction, whose ports carry 10,950 bits, so those settings were taken back out and the flow, the synthesis and these figures stay as above.
-11. The gate-level check runs the smoke test only, with a stand-in for the peak unit's checker.
+10. The routed netlists are not proved equal to their RTL. Synthesis and layout keep the nine units of `ill_ste_top` and the peak unit's parts (tree, four operand stages, six comparators, running best, exact path, ring, neighbour and NCC stages, reciprocal square root) as modules, and each netlist is proved in 26 jobs, one for each unit with the other units as black boxes and one for each part (`make signoff`). Every job of both synthesized netlists is equal, but on the routed netlists 16 of 26 jobs in rf and 17 of 26 in bmode are equal and the others are refused. Timing-driven global placement drops buffers inside the kept modules, and with them the drivers of 45 output bits in rf and 19 in bmode that the receiving side does not read: the exact path's `accept`, bits 306 to 311, 338 to 343 and 370 to 375 of the job descriptor from the registers to the sequencer, and in rf bits 59 to 84 of the fill descriptor from the sequencer to the pyramid. The equivalence checker refuses to compare an undriven net, and every unit job holds the sequencer or the pyramid as a black box with a cut bit on its input pins, so only the parts of the peak unit but the exact path, and the bmode sequencer, are proved. In copies of the routed netlists with the cut wires reconnected as in synthesis, every unit job was equal but those of the units whose own outputs are cut (the registers, and the rf sequencer); this was a diagnostic run, not a proof of the netlist that is taped out. Keeping the buffers on module ports fixed through global placement and releasing them after it cut no bit when rf's global placement was re-run alone, but no layout was made with that change. This is the second attempt. The first kept the carry-save reductions as modules too, and its layouts stopped in global routing on congestion at the exact path's difference reduction, whose ports carry 10,950 bits. In the jobs whose RTL leaves values unknown (default branches, and the exact path's unknown picks), those values may take any value, and the table marks these jobs. A claim for the whole netlist rests on combining the jobs, which the tool does not do.
+11. The gate-level check runs the smoke test only, on the routed and the synthesized netlists, with a stand-in for the peak unit's checker.
 12. The saturations of the record's displacements (`sat(u * D, 20)` and `sat(v, 14)`) cannot act on a legal job. The largest displacements reach about 398,000 and 6,800 in 1/256 units against limits of 524,287 and 8,191, so no test exercises those saturators.
 13. The beamformer is not released. Its formal proofs, layout, routed-netlist equivalence and gate-level simulation have not been run. Its testbench now runs under Verilator: `make coverage-pwb` ran the 41 top-level tests of `dv/pwb/tb/tests.list` and the 7 runs of its unit testbenches, all of which passed, and measured 99.4% of its RTL lines (1,850 of 1,862) and 100% of its branches (778 of 778). Every unit is at 100% but the tap array (96.4% of lines) and the square root that the delay generator and the planner share (88.7% of lines); the 12 lines left are the bodies of the constant functions that size the adder tree and the square root, which run at elaboration only. These figures are not part of `make coverage` or CI yet, and the beamformer has no cover properties of its own.
 14. The beamformer's largest column count is 255, not 256: with q = 2 the 256th column would lie half a pitch past the last element, and with q = 1 far beyond it, so the `COLUMNS` rule refuses it.
