@@ -20,6 +20,7 @@ export SYNTH_HIERARCHICAL = 1
 export OPENROAD_HIERARCHICAL = 1
 export PRE_FLOORPLAN_TCL = $(abspath $(ILL_SYN_DIR)ill_ste_pnr_floorplan.tcl)
 export PRE_GLOBAL_PLACE_TCL = $(abspath $(ILL_SYN_DIR)ill_ste_pnr_place.tcl)
+export POST_GLOBAL_PLACE_TCL = $(abspath $(ILL_SYN_DIR)ill_ste_pnr_place_post.tcl)
 
 # Corners
 export CORNER = WC
