@@ -133,11 +133,11 @@ Each figure names the make target that measured it. Targets are the requirements
 | Worst setup slack at 2.78 ns, slow corner, before layout | 0 or more | +10.8 ps (correlation array lane products), 0 failing endpoints | +36.5 ps (correlation array lane products), 0 failing endpoints | `make synth` |
 | Cells and area after synthesis, units and the peak unit's parts kept as modules | | 538,231 cells, 137,640 um2 (peak unit 180,115 cells, 26,752 um2) | 554,936 cells, 126,803 um2 (peak unit 180,014 cells, 26,745 um2) | `make synth` |
 | Layout at 2.78 ns, WC and BC corners, full size: router DRC violations and unrouted nets | 0 | 0 and 0 | 0 and 0 | `make pnr` |
-| Layout: worst setup and hold slack, WC corner | 0 or more | +264.4 ps and +43.8 ps | +344.5 ps and +42.6 ps | `make pnr` |
-| Layout: worst setup and hold slack, BC corner | 0 or more | +1261.8 ps and +16.9 ps | +1257.8 ps and +3.9 ps | `make pnr` |
-| Layout: area, utilization and cells after routing | | 142,279 um2, 51%, 581,926 cells and 30 macros | 131,465 um2, 52%, 598,519 cells and 26 macros | `make pnr` |
+| Layout: worst setup and hold slack, WC corner | 0 or more | +188.7 ps and +40.3 ps | +190.3 ps and +42.9 ps | `make pnr` |
+| Layout: worst setup and hold slack, BC corner | 0 or more | +1261.1 ps and +4.9 ps | +1248.2 ps and +15.2 ps | `make pnr` |
+| Layout: area, utilization and cells after routing | | 142,434 um2, 51%, 581,555 cells and 30 macros | 132,019 um2, 52%, 605,545 cells and 26 macros | `make pnr` |
 | Synthesized netlist equal to its RTL, unit by unit and part by part | proved | 26 of 26 jobs equal (9 units and 17 parts of the peak unit, the largest the correlation array, 240,837 cells, in 1,372 s) | 26 of 26 jobs equal (the correlation array, 243,775 cells, in 781 s) | `make signoff` (`equiv-units-rf`, `equiv-units-bmode`) |
-| Routed netlist equal to its RTL, unit by unit and part by part | proved | 16 of 26 jobs equal, 10 refused on 45 port bits that layout cut from their drivers (MISS) | 17 of 26 jobs equal, 9 refused on 19 cut port bits (MISS) | `make signoff` (`equiv-rf`, `equiv-bmode`) |
+| Routed netlist equal to its RTL, unit by unit and part by part | proved | 25 of 26 jobs equal (the correlation array, 255,890 cells, in 436 s), the exact path's job refused on its output `accept`, which layout left undriven (MISS) | 26 of 26 jobs equal (the correlation array, 255,672 cells, in 522 s) | `make signoff` (`equiv-rf`, `equiv-bmode`) |
 | Routed and synthesized netlists, smoke test from unknown values | passes, control outputs known after reset | PASS on both, outputs known on all 3,026 cycles after reset | PASS on both, outputs known on all 3,164 cycles after reset | `make signoff` (`gate-rf`, `gate-bmode`, `gate-synth-rf`, `gate-synth-bmode`) |
 | Mutants caught | all, at most two waived | 28 of 30 killed by their tests, 2 proved equivalent with eqy (m06 and m14), 0 not killed | | `make mutants` |
 | RTL line and branch coverage, both builds together | 90% | 99.8% of lines, 99.4% of branches, no exclusions | | `make coverage` |
@@ -174,11 +174,11 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 3. `strain_windows` on the bmode build (seed 370, listed as known) fails in 11 of its 15 jobs with a zeroed band, worst 1.36 points at W 31. The mean window spreads each zero band of frame A into the kernels beside it, which are then no longer near zero energy, pass the NCC mask and carry displacement errors of about 25 samples. Jobs without a band stay within 0.06 points, and every record matches the model.
 4. Peak unit speed on near ties: a near tie holds the search for 8 cycles, so data on which nearly every comparison is a near tie runs at up to 3.1 cycles per lag on rows of full groups and up to 18 cycles per lag with one lag a row, against 0.25 with no near tie. In `near_ties` the one-lag-a-row rf job measures 17.6 cycles per lag over the peak unit's span and 18.16 by `JOB_CYCLES`, which also counts the first fill and the record writes. Rows of a single group stall for about 10 cycles each on the decision latency. Results stay exact.
 5. bmode mean window of 256 samples: each fetched line spends 32 cycles in the mean stage before its first output, so at D = 1 the fills no longer hide behind compute (the bmode reference job at M = 256 took 791,693 cycles and 95.4% busy in a run before the last change to the mean stage). A fill also waits for the mean stage to be idle. The mean stage's 2,048-bit delay line is built from flip-flops.
-6. Timing margins before layout are small: +10.8 ps in rf and +36.5 ps in bmode, both on the correlation array's lane products (`make synth`). After layout the worst setup slack at the WC corner is +264.4 ps and +344.5 ps, and the worst hold slack at the BC corner in bmode is +3.9 ps (`make pnr`).
+6. Timing margins before layout are small: +10.8 ps in rf and +36.5 ps in bmode, both on the correlation array's lane products (`make synth`). After layout the worst setup slack at the WC corner is +188.7 ps and +190.3 ps, and the worst hold slack at the BC corner in rf is +4.9 ps (`make pnr`).
 7. The record-order proofs are bounded (22 cycles for the strain estimator and 15 for the record writer, columns of up to 3 kernels), the RAM-backed FIFO with the real wrapper at a depth of 64 is proved for 12 cycles (unbounded at depths 4 and 8 with a model of the wrapper), the progress proof covers only the start of a job, and the tile ownership proof models the kernel descriptor stage and the pyramid writer by their rules. Simulation checks the same properties in every test.
 8. The simulator and Verilator draw different random streams from one seed, so a seed does not reproduce the same case in both. `accuracy_rtl` draws the frames of its second and third cases after the first job completes, so its data changes when the engine's cycle counts change.
 9. The DMA read splitter wraps above 16,384 bytes per line, the specification's limit, which the sequencer never exceeds.
-10. The routed netlists are not proved equal to their RTL. Synthesis and layout keep the nine units of `ill_ste_top` and the peak unit's parts (tree, four operand stages, six comparators, running best, exact path, ring, neighbour and NCC stages, reciprocal square root) as modules, and each netlist is proved in 26 jobs, one for each unit with the other units as black boxes and one for each part (`make signoff`). Every job of both synthesized netlists is equal, but on the routed netlists 16 of 26 jobs in rf and 17 of 26 in bmode are equal and the others are refused. Timing-driven global placement drops buffers inside the kept modules, and with them the drivers of 45 output bits in rf and 19 in bmode that the receiving side does not read: the exact path's `accept`, bits 306 to 311, 338 to 343 and 370 to 375 of the job descriptor from the registers to the sequencer, and in rf bits 59 to 84 of the fill descriptor from the sequencer to the pyramid. The equivalence checker refuses to compare an undriven net, and every unit job holds the sequencer or the pyramid as a black box with a cut bit on its input pins, so only the parts of the peak unit but the exact path, and the bmode sequencer, are proved. In copies of the routed netlists with the cut wires reconnected as in synthesis, every unit job was equal but those of the units whose own outputs are cut (the registers, and the rf sequencer); this was a diagnostic run, not a proof of the netlist that is taped out. Keeping the buffers on module ports fixed through global placement and releasing them after it cut no bit when rf's global placement was re-run alone, but no layout was made with that change. This is the second attempt. The first kept the carry-save reductions as modules too, and its layouts stopped in global routing on congestion at the exact path's difference reduction, whose ports carry 10,950 bits. In the jobs whose RTL leaves values unknown (default branches, and the exact path's unknown picks), those values may take any value, and the table marks these jobs. A claim for the whole netlist rests on combining the jobs, which the tool does not do.
+10. The routed rf netlist is not fully proved equal to its RTL. Synthesis and layout keep the nine units of `ill_ste_top` and the peak unit's parts (tree, four operand stages, six comparators, running best, exact path, ring, neighbour and NCC stages, reciprocal square root) as modules, and each netlist is proved in 26 jobs, one for each unit with the other units as black boxes and one for each part (`make signoff`). Every job of both synthesized netlists and of the routed bmode netlist is equal, and 25 of the 26 jobs of the routed rf netlist. The job of rf's exact path (46,902 cells) is refused: after placement a timing repair (clock tree or global routing) removed the buffer that drives its output `accept`, which the peak unit does not read, and the equivalence checker refuses to compare an undriven output. The exact path of the rf layout is therefore unproved, although the wiring at its pins is compared in the peak unit's job. Holding the buffers on module-port nets through the whole flow, not only through global placement, should keep that driver, but no layout was made with that change. This was the second attempt. The first kept the carry-save reductions as modules too, and its layouts stopped in global routing on congestion at the exact path's difference reduction, whose ports carry 10,950 bits. In the second, keeping every buffer of synthesis left a 1.6 ns inverter chain in placement, and releasing the port buffers before global placement let it cut 45 port bits in rf and 19 in bmode, so 10 and 9 jobs were refused, before the buffers were held through it. In the jobs whose RTL leaves values unknown (default branches, and the exact path's unknown picks), those values may take any value, and the table marks these jobs. A claim for the whole netlist rests on combining the jobs, which the tool does not do.
 11. The gate-level check runs the smoke test only, on the routed and the synthesized netlists, with a stand-in for the peak unit's checker.
 12. The saturations of the record's displacements (`sat(u * D, 20)` and `sat(v, 14)`) cannot act on a legal job. The largest displacements reach about 398,000 and 6,800 in 1/256 units against limits of 524,287 and 8,191, so no test exercises those saturators.
 13. The beamformer is not released. Its formal proofs, layout, routed-netlist equivalence and gate-level simulation have not been run. Its testbench now runs under Verilator: `make coverage-pwb` ran the 41 top-level tests of `dv/pwb/tb/tests.list` and the 7 runs of its unit testbenches, all of which passed, and measured 99.4% of its RTL lines (1,850 of 1,862) and 100% of its branches (778 of 778). Every unit is at 100% but the tap array (96.4% of lines) and the square root that the delay generator and the planner share (88.7% of lines); the 12 lines left are the bodies of the constant functions that size the adder tree and the square root, which run at elaboration only. These figures are not part of `make coverage` or CI yet, and the beamformer has no cover properties of its own.
