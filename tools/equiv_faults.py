@@ -2,7 +2,6 @@
 """Deliberate netlist faults against the unit proofs"""
 
 import csv
-import json
 import re
 import subprocess
 import sys
@@ -47,19 +46,16 @@ def apply_fault(fault, netlist, copy):
     return None
 
 
-def job_verdict(job_dir, log):
-    """The verdict, seconds and reason that eqcheck reported for a job."""
-    report = job_dir / "report.json"
-    if not report.is_file():
-        failures = [line for line in log.read_text().splitlines() if "FAIL" in line]
-        return "no report", "-", (failures[0] if failures else "the job did not run")[:100]
-    try:
-        data = json.loads(report.read_text())
-        seconds = str(int(data["resources"]["wall_s"]))
-        verdict = data["verdict"] if data["exit_code"] in (0, 1) else f"{data['verdict']} (exit {data['exit_code']})"
-        return verdict, seconds, " ".join(str(data.get("why") or "-").split())[:100]
-    except (ValueError, KeyError, TypeError):
-        return "report unreadable", "-", str(report)
+def job_verdict(equiv_dir, job):
+    """The verdict, seconds and note of a job in the table that equiv_units.py wrote."""
+    table = equiv_dir / "results.tsv"
+    if not table.is_file():
+        return "no table", "-", f"{table} is missing"
+    with open(table) as handle:
+        rows = [row for row in csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE) if row["job"] == job]
+    if len(rows) != 1:
+        return "no row", "-", f"{table} holds {len(rows)} rows of {job}"
+    return rows[0]["verdict"], rows[0]["seconds"], rows[0]["note"]
 
 
 def main():
@@ -107,11 +103,11 @@ def main():
             subprocess.run([sys.executable, str(TOOLS / "equiv_units.py"), top, f"rtl/{top}.f", str(copy),
                             str(stages), str(fault_dir / "equiv"), threads, job], stdout=log, stderr=subprocess.STDOUT)
         job_dir = fault_dir / "equiv" / re.sub(r"[^\w.-]", "-", job)
-        result, seconds, note = job_verdict(job_dir, fault_dir / "equiv.log")
+        result, seconds, note = job_verdict(fault_dir / "equiv", job)
 
         # Check that the job's netlist holds the edit
         job_net = job_dir / "in" / "net.v"
-        if result == "NOT-EQUIVALENT" and fault["after"] not in (job_net.read_text() if job_net.is_file() else ""):
+        if result == "unequal" and fault["after"] not in (job_net.read_text() if job_net.is_file() else ""):
             result, note = "edit not in job", f"{job_net} lacks the edit"
         copy.unlink()
         print(f"faults: {name}: {result} in {seconds} s of proof, {int(time.time() - start)} s in all", flush=True)
@@ -122,7 +118,7 @@ def main():
     for fault, verdict, seconds, note in results:
         edit = f"{fault['before']} -> {fault['after']}"
         rows.append((fault["fault"], fault["build"], fault["job"], fault["module"], edit, verdict, seconds,
-                     "yes" if verdict == "NOT-EQUIVALENT" else "NO", note))
+                     "yes" if verdict == "unequal" else "NO", note))
     with open(work / "results.tsv", "w") as handle:
         handle.writelines("\t".join(row) + "\n" for row in rows)
     subprocess.run(["column", "-t", "-s", "\t", str(work / "results.tsv")])
