@@ -6,6 +6,7 @@ rtl/ill_pwb_seq.v
 rtl/ill_pwb_seq_entry.v
 rtl/ill_pwb_seq_divide.v
 rtl/ill_pwb_seq_plan.v
+rtl/ill_pwb_seq_receive.v
 rtl/ill_pwb_seq_order.v
 rtl/ill_pwb_dma.v
 rtl/ill_pwb_dma_request.v
