@@ -16,6 +16,7 @@ rtl/ill_pwb_dma_w.v
 rtl/ill_pwb_dma_pack.v
 rtl/ill_pwb_chbuf.v
 rtl/ill_pwb_delay.v
+rtl/ill_pwb_delay_steps.v
 rtl/ill_pwb_delay_gen.v
 rtl/ill_pwb_isqrt.v
 rtl/ill_pwb_taps.v

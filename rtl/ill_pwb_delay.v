@@ -477,20 +477,14 @@ module ill_pwb_delay (
   end
 
   // Stage 3: the generators estimate the index
-  // Step bases 64 (2 n + 1) - t (t + 1), less one at a pass start
-  wire [TEST_W-1:0] row_base = {
-    {(TEST_W - ROW_W - ROW_SCALE - 1) {1'b0}}, f2_row_reg, 1'b1, {ROW_SCALE{1'b0}}
-  };
-  wire [TEST_W-1:0] first_wide = {{(TEST_W - 1) {1'b0}}, f2_flags_reg[FLAG_FIRST]};
+  // Step bases
   wire [STEPS*TEST_W-1:0] step_base;
 
-  genvar step;
-  generate
-    for (step = 0; step < STEPS; step = step + 1) begin : g_step_base
-      localparam [TEST_W-1:0] PRODUCT = step * (step + 1);
-      assign step_base[step*TEST_W+:TEST_W] = row_base - PRODUCT - first_wide;
-    end
-  endgenerate
+  ill_pwb_delay_steps u_steps (
+      .row(f2_row_reg),
+      .first(f2_flags_reg[FLAG_FIRST]),
+      .step_base(step_base)
+  );
 
   reg [APERTURE_W-1:0] f3_aperture_reg;
   reg [STEPS*TEST_W-1:0] f3_step_base_reg;

@@ -1,6 +1,7 @@
 --timescale 1ns/1ps
 -Irtl
 rtl/ill_pwb_delay.v
+rtl/ill_pwb_delay_steps.v
 rtl/ill_pwb_delay_gen.v
 rtl/ill_pwb_isqrt.v
 dv/pwb/checkers/ill_pwb_delay_checker.sv
