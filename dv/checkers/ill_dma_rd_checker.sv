@@ -149,12 +149,9 @@ module ill_dma_rd_checker (
     end
   end
 
-  // Count requests taken and not retired, idle cycles with a line owed, and a held request
+  // Count requests taken and not retired, and idle cycles with a line owed
   int outstanding;
   int idle_run;
-  logic ar_waiting;
-  logic [`ILL_ADDR_W-1:0] ar_addr_held;
-  logic [7:0] ar_len_held;
 
   always_ff @(posedge aclk) begin
     if (!aresetn || job_flush) begin
@@ -167,9 +164,6 @@ module ill_dma_rd_checker (
     end else if (idle_run <= ISSUE_LATENCY) begin
       idle_run <= idle_run + 1;
     end
-    ar_waiting <= aresetn && !job_flush && m_axi_arvalid && !m_axi_arready;
-    ar_addr_held <= m_axi_araddr;
-    ar_len_held <= m_axi_arlen;
   end
 
   // Walk the descriptor as the lines are made, then split each line into bursts
@@ -272,9 +266,17 @@ module ill_dma_rd_checker (
   assert property (idle_run <= ISSUE_LATENCY)
   else $error("%m: a line is owed and no request came for %0d cycles", $sampled(idle_run));
 
-  request_held :
-  assert property (ar_waiting |-> (m_axi_arvalid && (m_axi_araddr == ar_addr_held) && (m_axi_arlen == ar_len_held)))
-  else $error("%m: read request changed before it was taken");
+  // Request held until taken
+  ill_handshake_checker #(
+      .DATA_W(`ILL_ADDR_W + 8)
+  ) u_ar_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_axi_arvalid),
+      .ready(m_axi_arready),
+      .data({m_axi_araddr, m_axi_arlen})
+  );
 
   // What the proof assumes of the neighbours
   retire_after_request :

@@ -70,9 +70,16 @@ module ill_fifo_checker #(
   else $error("%m: not empty after flush");
 
   // Output handshake
-  output_held :
-  assert property (m_valid && !m_ready && !flush |=> m_valid && $stable(m_data))
-  else $error("%m: output dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(WIDTH)
+  ) u_output_handshake (
+      .aclk(clk),
+      .aresetn(aresetn),
+      .flush(flush),
+      .valid(m_valid),
+      .ready(m_ready),
+      .data(m_data)
+  );
 
   // Fall-through
   push_to_empty_output :

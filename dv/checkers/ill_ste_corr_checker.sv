@@ -153,26 +153,39 @@ module ill_ste_corr_checker #(
   end
 
   // Handshakes
-  descriptor_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (s_kdesc_valid && !s_kdesc_ready && !job_flush) |=> (s_kdesc_valid && $stable(
-      s_kdesc_data
-  )))
-  else $error("%m: kernel descriptor withdrawn or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_KD_W)
+  ) u_kdesc_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(s_kdesc_valid),
+      .ready(s_kdesc_ready),
+      .data(s_kdesc_data)
+  );
 
-  group_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (m_group_valid && !m_group_ready && !job_flush) |=> (m_group_valid && $stable(
-      {m_group_header, m_group_kernel, m_group_corr, m_group_energy, m_group_kernel_energy}
-  )))
-  else $error("%m: group withdrawn or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_GH_W + `ILL_KS_W + (2 * LANES + 1) * `ILL_ACC_W)
+  ) u_group_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_group_valid),
+      .ready(m_group_ready),
+      .data({m_group_header, m_group_kernel, m_group_corr, m_group_energy, m_group_kernel_energy})
+  );
 
-  read_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (tile_rd_valid && !tile_rd_advance && !job_flush) |=> (tile_rd_valid && $stable(
-      {tile_rd_half, tile_rd_search_addr, tile_rd_ref_addr}
-  )))
-  else $error("%m: tile read changed while the array was stalled");
+  // The array's stall is the ready of its tile reads
+  ill_handshake_checker #(
+      .DATA_W(1 + `ILL_SEARCH_ADDR_W + `ILL_REF_ADDR_W)
+  ) u_tile_read_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(tile_rd_valid),
+      .ready(tile_rd_advance),
+      .data({tile_rd_half, tile_rd_search_addr, tile_rd_ref_addr})
+  );
 
   // Groups in equal groups out
   groups_in_flight :

@@ -72,9 +72,16 @@ module ill_ste_div_checker #(
   else $error("%m: ready while a result is waiting");
 
   // Output handshake
-  output_held :
-  assert property (m_valid && !m_ready && !flush |=> m_valid && $stable(result))
-  else $error("%m: result dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(QUO_W + DEN_W + 2)
+  ) u_result_handshake (
+      .aclk(clk),
+      .aresetn(aresetn),
+      .flush(flush),
+      .valid(m_valid),
+      .ready(m_ready),
+      .data(result)
+  );
 
   // Result
   quotient_exact :

@@ -244,19 +244,23 @@ module ill_ste_dma_checker (
     end
   end
 
-  // Reset
+  // Reset, with the valids in their handshake checkers
   outputs_low_in_reset :
-  assert property (@(posedge aclk) !aresetn |-> !(m_axi_arvalid || m_axi_rready || m_axi_awvalid || m_axi_wvalid || m_axi_bready || s_rd_desc_ready || m_sample_valid || s_wr_desc_ready || s_record_ready))
-  else $error("%m: valid or ready high in reset");
+  assert property (@(posedge aclk) !aresetn |-> !(m_axi_rready || m_axi_bready || s_rd_desc_ready || s_wr_desc_ready || s_record_ready))
+  else $error("%m: ready high in reset");
 
   // Read address channel
-  ar_held :
-  assert property (@(posedge aclk) disable iff (!aresetn) (m_axi_arvalid && !m_axi_arready) |=> (m_axi_arvalid && $stable(
-      m_axi_araddr
-  ) && $stable(
-      m_axi_arlen
-  )))
-  else $error("%m: read request changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_ADDR_W + 8),
+      .VALID_RESET_LOW(1'b1)
+  ) u_ar_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(1'b0),
+      .valid(m_axi_arvalid),
+      .ready(m_axi_arready),
+      .data({m_axi_araddr, m_axi_arlen})
+  );
 
   ar_fields :
   assert property (@(posedge aclk) disable iff (!aresetn) m_axi_arvalid |-> ((m_axi_arid == '0) && (m_axi_arsize == `ILL_AXI_SIZE_16B) && (m_axi_arburst == `ILL_AXI_BURST_INCR) && (m_axi_arcache == `ILL_AXI_CACHE_NORMAL) && (m_axi_arprot == '0)))
@@ -284,13 +288,17 @@ module ill_ste_dma_checker (
   else $error("%m: %0d reads outstanding", $sampled(reads_out));
 
   // Write address channel
-  aw_held :
-  assert property (@(posedge aclk) disable iff (!aresetn) (m_axi_awvalid && !m_axi_awready) |=> (m_axi_awvalid && $stable(
-      m_axi_awaddr
-  ) && $stable(
-      m_axi_awlen
-  )))
-  else $error("%m: write request changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_ADDR_W + 8),
+      .VALID_RESET_LOW(1'b1)
+  ) u_aw_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(1'b0),
+      .valid(m_axi_awvalid),
+      .ready(m_axi_awready),
+      .data({m_axi_awaddr, m_axi_awlen})
+  );
 
   aw_fields :
   assert property (@(posedge aclk) disable iff (!aresetn) m_axi_awvalid |-> ((m_axi_awid == '0) && (m_axi_awsize == `ILL_AXI_SIZE_16B) && (m_axi_awburst == `ILL_AXI_BURST_INCR) && (m_axi_awcache == `ILL_AXI_CACHE_NORMAL) && (m_axi_awprot == '0)))
@@ -318,15 +326,17 @@ module ill_ste_dma_checker (
   else $error("%m: %0d writes outstanding", $sampled(writes_out));
 
   // Write data channel
-  w_held :
-  assert property (@(posedge aclk) disable iff (!aresetn) (m_axi_wvalid && !m_axi_wready) |=> (m_axi_wvalid && $stable(
-      m_axi_wdata
-  ) && $stable(
-      m_axi_wstrb
-  ) && $stable(
-      m_axi_wlast
-  )))
-  else $error("%m: write beat changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_AXI_DATA_W + `ILL_AXI_STRB_W + 1),
+      .VALID_RESET_LOW(1'b1)
+  ) u_w_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(1'b0),
+      .valid(m_axi_wvalid),
+      .ready(m_axi_wready),
+      .data({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
+  );
 
   w_after_address :
   assert property (@(posedge aclk) disable iff (!aresetn) m_axi_wvalid |-> (owed_bursts > 0))
@@ -409,13 +419,17 @@ module ill_ste_dma_checker (
   else $error("%m: quiet with traffic pending");
 
   // Sample stream
-  sample_held :
-  assert property (@(posedge aclk) disable iff (!aresetn) (m_sample_valid && !m_sample_ready && !job_flush) |=> (m_sample_valid && $stable(
-      m_sample_data
-  ) && $stable(
-      m_sample_last
-  )))
-  else $error("%m: sample beat changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_AXI_DATA_W + 1),
+      .VALID_RESET_LOW(1'b1)
+  ) u_sample_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_sample_valid),
+      .ready(m_sample_ready),
+      .data({m_sample_data, m_sample_last})
+  );
 
   sample_buffer_bounded :
   assert property (@(posedge aclk) disable iff (!aresetn) int'(sample_count) <= SAMPLE_DEPTH)

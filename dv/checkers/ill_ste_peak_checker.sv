@@ -122,9 +122,16 @@ module ill_ste_peak_checker (
   default disable iff (!aresetn);
 
   // Output handshake
-  peak_held :
-  assert property (m_peak_valid && !m_peak_ready && !flush |=> m_peak_valid && $stable(m_peak_data))
-  else $error("%m: peak result dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_PK_W)
+  ) u_peak_handshake (
+      .aclk(clk),
+      .aresetn(aresetn),
+      .flush(flush),
+      .valid(m_peak_valid),
+      .ready(m_peak_ready),
+      .data(m_peak_data)
+  );
 
   // Queues and the ring
   no_overflow :

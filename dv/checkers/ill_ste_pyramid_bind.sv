@@ -53,6 +53,7 @@ bind ill_ste_pyramid_mean ill_ste_pyramid_mean_checker #(
     .chunk_line_done(chunk_line_done),
     .m_chunk_valid(m_chunk_valid),
     .m_chunk_ready(m_chunk_ready),
+    .m_chunk_data(m_chunk_data),
     .line_end(line_end),
     .pop(pop),
     .chunk_count(chunk_reg),

@@ -66,9 +66,9 @@ module ill_ste_pyramid_checker #(
   assign desc_take = s_fill_desc_valid && s_fill_desc_ready;
   assign chunk_take = chunk_valid && chunk_ready;
 
-  // Outputs are low throughout reset
+  // Outputs are low throughout reset, the readies in their handshake checkers
   reset_quiet :
-  assert property (@(posedge aclk) !aresetn |-> !m_tile_wr_valid && !fill_done && !s_fill_desc_ready && !s_sample_ready)
+  assert property (@(posedge aclk) !aresetn |-> !m_tile_wr_valid && !fill_done)
   else $error("%m: output active in reset");
 
   default clocking @(posedge aclk);
@@ -77,19 +77,29 @@ module ill_ste_pyramid_checker #(
   default disable iff (!aresetn);
 
   // Inputs hold while waiting
-  desc_held :
-  assert property (s_fill_desc_valid && !s_fill_desc_ready && !job_flush |=> s_fill_desc_valid && $stable(
-      s_fill_desc_data
-  ))
-  else $error("%m: fill descriptor dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_FILL_W),
+      .READY_RESET_LOW(1'b1)
+  ) u_fill_desc_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(s_fill_desc_valid),
+      .ready(s_fill_desc_ready),
+      .data(s_fill_desc_data)
+  );
 
-  sample_held :
-  assert property (s_sample_valid && !s_sample_ready && !job_flush |=> s_sample_valid && $stable(
-      s_sample_data
-  ) && $stable(
-      s_sample_last
-  ))
-  else $error("%m: sample beat dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_AXI_DATA_W + 1),
+      .READY_RESET_LOW(1'b1)
+  ) u_sample_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(s_sample_valid),
+      .ready(s_sample_ready),
+      .data({s_sample_data, s_sample_last})
+  );
 
   // Descriptor geometry
   desc_length :
@@ -194,6 +204,7 @@ module ill_ste_pyramid_mean_checker #(
     input logic chunk_line_done,
     input logic m_chunk_valid,
     input logic m_chunk_ready,
+    input logic [`ILL_BEAT_SAMPLES*`ILL_SAMPLE_W-1:0] m_chunk_data,
     input logic line_end,
     input logic pop,
     input logic [`ILL_SAMPLES_W-$clog2(`ILL_BEAT_SAMPLES):0] chunk_count,
@@ -278,9 +289,17 @@ module ill_ste_pyramid_mean_checker #(
   assert property (queue_push |-> queue_ready)
   else $error("%m: result pushed into a full queue");
 
-  output_ready_held :
-  assert property (m_chunk_valid && !m_chunk_ready && !flush |=> m_chunk_valid)
-  else $error("%m: result withdrawn before ready");
+  // Output handshake
+  ill_handshake_checker #(
+      .DATA_W(`ILL_BEAT_SAMPLES * `ILL_SAMPLE_W)
+  ) u_chunk_handshake (
+      .aclk(clk),
+      .aresetn(aresetn),
+      .flush(flush),
+      .valid(m_chunk_valid),
+      .ready(m_chunk_ready),
+      .data(m_chunk_data)
+  );
 
   // A flush empties the stage and returns every credit
   flush_empties :

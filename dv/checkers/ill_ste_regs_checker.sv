@@ -61,28 +61,36 @@ module ill_ste_regs_checker #(
     end
   end
 
-  // Reset
+  // Reset, with the response valids in their handshake checkers
   outputs_low_in_reset :
   assert property (@(posedge aclk)
-      !aresetn |-> !(s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid || irq))
-  else $error("%m: AXI4-Lite ready, valid or irq high during reset");
+      !aresetn |-> !(s_axil_awready || s_axil_wready || s_axil_arready || irq))
+  else $error("%m: AXI4-Lite ready or irq high during reset");
 
   // Response handshakes
-  write_response_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (s_axil_bvalid && !s_axil_bready) |=> (s_axil_bvalid && $stable(
-      s_axil_bresp
-  )))
-  else $error("%m: write response dropped before bready");
+  ill_handshake_checker #(
+      .DATA_W(2),
+      .VALID_RESET_LOW(1'b1)
+  ) u_b_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(1'b0),
+      .valid(s_axil_bvalid),
+      .ready(s_axil_bready),
+      .data(s_axil_bresp)
+  );
 
-  read_response_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (s_axil_rvalid && !s_axil_rready) |=> (s_axil_rvalid && $stable(
-      s_axil_rdata
-  ) && $stable(
-      s_axil_rresp
-  )))
-  else $error("%m: read response dropped or changed before rready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_AXIL_DATA_W + 2),
+      .VALID_RESET_LOW(1'b1)
+  ) u_r_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(1'b0),
+      .valid(s_axil_rvalid),
+      .ready(s_axil_rready),
+      .data({s_axil_rdata, s_axil_rresp})
+  );
 
   write_response_okay :
   assert property (@(posedge aclk) disable iff (!aresetn) s_axil_bvalid |-> (s_axil_bresp == `ILL_AXI_RESP_OKAY))
@@ -187,12 +195,16 @@ module ill_ste_regs_checker #(
       m_job_valid |-> (!queue_running && !queue_halted && (queue_count != 0)))
   else $error("%m: job offered while running, halted or empty");
 
-  offer_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (m_job_valid && !m_job_ready && !queue_flush) |=> (m_job_valid && $stable(
-      m_job_data
-  )))
-  else $error("%m: job offer dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_JOB_W)
+  ) u_job_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(queue_flush),
+      .valid(m_job_valid),
+      .ready(m_job_ready),
+      .data(m_job_data)
+  );
 
   start_runs :
   assert property (@(posedge aclk) disable iff (!aresetn) (m_job_valid && m_job_ready) |=> queue_running)

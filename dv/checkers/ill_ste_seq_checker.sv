@@ -126,35 +126,60 @@ module ill_ste_seq_checker (
   end
 
   // Output handshakes
-  rd_desc_held :
-  assert property (@(posedge aclk) disable iff (!aresetn) (m_rd_desc_valid && !m_rd_desc_ready && !job_flush) |=> (m_rd_desc_valid && $stable(
-      m_rd_desc_data
-  )))
-  else $error("%m: read descriptor dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_RDD_W)
+  ) u_rd_desc_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_rd_desc_valid),
+      .ready(m_rd_desc_ready),
+      .data(m_rd_desc_data)
+  );
 
-  fill_desc_held :
-  assert property (@(posedge aclk) disable iff (!aresetn) (m_fill_desc_valid && !m_fill_desc_ready && !job_flush) |=> (m_fill_desc_valid && $stable(
-      m_fill_desc_data
-  )))
-  else $error("%m: fill descriptor dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_FILL_W)
+  ) u_fill_desc_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_fill_desc_valid),
+      .ready(m_fill_desc_ready),
+      .data(m_fill_desc_data)
+  );
 
-  kdesc_held :
-  assert property (@(posedge aclk) disable iff (!aresetn) (m_kdesc_valid && !m_kdesc_ready && !job_flush) |=> (m_kdesc_valid && $stable(
-      m_kdesc_data
-  )))
-  else $error("%m: kernel descriptor dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_KD_W)
+  ) u_kdesc_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_kdesc_valid),
+      .ready(m_kdesc_ready),
+      .data(m_kdesc_data)
+  );
 
-  wr_desc_held :
-  assert property (@(posedge aclk) disable iff (!aresetn) (m_wr_desc_valid && !m_wr_desc_ready && !job_flush) |=> (m_wr_desc_valid && $stable(
-      m_wr_desc_data
-  )))
-  else $error("%m: write descriptor dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_WRD_W)
+  ) u_wr_desc_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_wr_desc_valid),
+      .ready(m_wr_desc_ready),
+      .data(m_wr_desc_data)
+  );
 
-  result_held :
-  assert property (@(posedge aclk) disable iff (!aresetn) (m_result_valid && !m_result_ready && !job_flush) |=> (m_result_valid && $stable(
-      m_result_data
-  )))
-  else $error("%m: result dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_KR_W)
+  ) u_result_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_result_valid),
+      .ready(m_result_ready),
+      .data(m_result_data)
+  );
 
   // Jobs, flush and completion
   job_taken_when_idle :

@@ -82,19 +82,27 @@ module ill_ste_strain_checker (
   end
 
   // Stream handshakes
-  result_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (s_result_valid && !s_result_ready && !job_flush) |=> (s_result_valid && $stable(
-      s_result_data
-  )))
-  else $error("%m: kernel result dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_KR_W)
+  ) u_result_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(s_result_valid),
+      .ready(s_result_ready),
+      .data(s_result_data)
+  );
 
-  record_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (m_record_valid && !m_record_ready && !job_flush) |=> (m_record_valid && $stable(
-      m_record_data
-  )))
-  else $error("%m: record dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_REC_W)
+  ) u_record_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_record_valid),
+      .ready(m_record_ready),
+      .data(m_record_data)
+  );
 
   flush_empties :
   assert property (@(posedge aclk) disable iff (!aresetn) job_flush |=> (!m_record_valid && (stored == 0)))

@@ -85,11 +85,16 @@ module ill_ste_subpix_checker (
   default disable iff (!aresetn);
 
   // Output handshake
-  result_held :
-  assert property (m_result_valid && !m_result_ready && !flush |=> m_result_valid && $stable(
-      m_result_data
-  ))
-  else $error("%m: kernel result dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_KR_W)
+  ) u_result_handshake (
+      .aclk(clk),
+      .aresetn(aresetn),
+      .flush(flush),
+      .valid(m_result_valid),
+      .ready(m_result_ready),
+      .data(m_result_data)
+  );
 
   occupancy :
   assert property ((count_reg >= 0) && (count_reg <= DEPTH))

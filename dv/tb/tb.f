@@ -8,6 +8,7 @@ dv/macros/fakeram7_2048x39.v
 dv/macros/fakeram7_64x256.v
 dv/macros/fakeregfile_128x64.v
 dv/macros/fakeregfile_64x64.v
+dv/checkers/ill_handshake_checker.sv
 dv/checkers/ill_ste_corr_checker.sv
 dv/checkers/ill_ste_stall_copy_checker.sv
 dv/checkers/ill_ste_div_checker.sv

@@ -151,19 +151,28 @@ module ill_pwb_delay_checker (
   else $error("%m: pass ready or row valid while held in reset");
 
   // Handshakes
-  pass_held :
-  assert property (s_pass_valid && !s_pass_ready && !job_flush |=> job_flush || (s_pass_valid && $stable(
-      s_pass_data
-  )))
-  else $error("%m: pass descriptor dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_PWB_PD_W),
+      .LATE_FLUSH(1'b1)
+  ) u_pass_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(s_pass_valid),
+      .ready(s_pass_ready),
+      .data(s_pass_data)
+  );
 
-  row_held :
-  assert property (m_row_valid && !m_row_ready && !job_flush |=> m_row_valid && $stable(
-      row_fields
-  ) && $stable(
-      row_values
-  ))
-  else $error("%m: row dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(ROW_W + GENERATORS * (RX_W + WEIGHT_W))
+  ) u_row_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_row_valid),
+      .ready(m_row_ready),
+      .data({row_fields, row_values})
+  );
 
   // Rows follow the passes
   row_has_pass :

@@ -519,11 +519,10 @@ module ill_pwb_dma_checker (
 
   default disable iff (!aresetn);
 
-  // Reset
+  // Reset, with the request valids in their handshake checkers
   outputs_low_in_reset :
   assert property (disable iff (1'b0) !aresetn |-> !(s_desc_ready || s_fill_ready || s_seg_ready || (|s_pix_ready) ||
-                                                   m_desc_beat_valid || m_chw_valid || m_axi_arvalid || m_axi_rready ||
-                                                   m_axi_awvalid || m_axi_wvalid || m_axi_bready))
+                                                   m_desc_beat_valid || m_chw_valid || m_axi_rready || m_axi_bready))
   else $error("%m: a valid or ready output is high in reset");
 
   // Request channels
@@ -549,20 +548,42 @@ module ill_pwb_dma_checker (
                                       ((int'(m_axi_awaddr[11:OFFSET_W]) + int'(m_axi_awlen)) < PAGE_BEATS)))
   else $error("%m: write burst at %h with %0d beats", $sampled(m_axi_awaddr), $sampled(m_axi_awlen) + 1);
 
-  ar_held :
-  assert property (m_axi_arvalid && !m_axi_arready && !job_flush |=> m_axi_arvalid && $stable(m_axi_araddr) &&
-                   $stable(m_axi_arlen))
-  else $error("%m: read request dropped or changed before it was taken");
+  // Requests held until taken
+  ill_handshake_checker #(
+      .DATA_W(ADDR_W + 8),
+      .VALID_RESET_LOW(1'b1)
+  ) u_ar_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_axi_arvalid),
+      .ready(m_axi_arready),
+      .data({m_axi_araddr, m_axi_arlen})
+  );
 
-  aw_held :
-  assert property (m_axi_awvalid && !m_axi_awready && !job_flush |=> m_axi_awvalid && $stable(m_axi_awaddr) &&
-                   $stable(m_axi_awlen))
-  else $error("%m: write request dropped or changed before it was taken");
+  ill_handshake_checker #(
+      .DATA_W(ADDR_W + 8),
+      .VALID_RESET_LOW(1'b1)
+  ) u_aw_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_axi_awvalid),
+      .ready(m_axi_awready),
+      .data({m_axi_awaddr, m_axi_awlen})
+  );
 
-  w_held :
-  assert property (m_axi_wvalid && !m_axi_wready && !job_flush |=> m_axi_wvalid && $stable(m_axi_wdata) &&
-                   $stable(m_axi_wstrb) && $stable(m_axi_wlast))
-  else $error("%m: write beat dropped or changed before it was taken");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_AXI_DATA_W + `ILL_AXI_STRB_W + 1),
+      .VALID_RESET_LOW(1'b1)
+  ) u_w_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_axi_wvalid),
+      .ready(m_axi_wready),
+      .data({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
+  );
 
   reads_outstanding_max :
   assert property (reads_out <= MAX_READS)

@@ -71,52 +71,72 @@ module ill_pwb_regs_checker (
     end
   end
 
-  // Reset
+  // Reset, with the valids and readies in their handshake checkers
   quiet_in_reset :
-  assert property (@(posedge aclk)
-      !aresetn |-> !(s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid ||
-                     s_axil_rvalid || irq || m_job_valid))
-  else $error("%m: ready, valid or irq high in reset");
+  assert property (@(posedge aclk) !aresetn |-> !irq)
+  else $error("%m: irq high in reset");
 
   // Requests from the bus master
-  write_address_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (s_axil_awvalid && !s_axil_awready) |=> (s_axil_awvalid && $stable(
-      s_axil_awaddr
-  )))
-  else $error("%m: write address dropped or changed before awready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_PWB_AXIL_ADDR_W),
+      .READY_RESET_LOW(1'b1)
+  ) u_aw_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(1'b0),
+      .valid(s_axil_awvalid),
+      .ready(s_axil_awready),
+      .data(s_axil_awaddr)
+  );
 
-  write_data_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (s_axil_wvalid && !s_axil_wready) |=> (s_axil_wvalid && $stable(
-      s_axil_wdata
-  )))
-  else $error("%m: write data dropped or changed before wready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_PWB_AXIL_DATA_W),
+      .READY_RESET_LOW(1'b1)
+  ) u_w_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(1'b0),
+      .valid(s_axil_wvalid),
+      .ready(s_axil_wready),
+      .data(s_axil_wdata)
+  );
 
-  read_address_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (s_axil_arvalid && !s_axil_arready) |=> (s_axil_arvalid && $stable(
-      s_axil_araddr
-  )))
-  else $error("%m: read address dropped or changed before arready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_PWB_AXIL_ADDR_W),
+      .READY_RESET_LOW(1'b1)
+  ) u_ar_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(1'b0),
+      .valid(s_axil_arvalid),
+      .ready(s_axil_arready),
+      .data(s_axil_araddr)
+  );
 
   // Responses
-  write_response_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (s_axil_bvalid && !s_axil_bready) |=> (s_axil_bvalid && $stable(
-      s_axil_bresp
-  )))
-  else $error("%m: write response dropped or changed before bready");
+  ill_handshake_checker #(
+      .DATA_W(2),
+      .VALID_RESET_LOW(1'b1)
+  ) u_b_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(1'b0),
+      .valid(s_axil_bvalid),
+      .ready(s_axil_bready),
+      .data(s_axil_bresp)
+  );
 
-  read_response_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (s_axil_rvalid && !s_axil_rready) |=>
-      (s_axil_rvalid && $stable(
-      s_axil_rdata
-  ) && $stable(
-      s_axil_rresp
-  )))
-  else $error("%m: read response dropped or changed before rready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_PWB_AXIL_DATA_W + 2),
+      .VALID_RESET_LOW(1'b1)
+  ) u_r_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(1'b0),
+      .valid(s_axil_rvalid),
+      .ready(s_axil_rready),
+      .data({s_axil_rdata, s_axil_rresp})
+  );
 
   responses_okay :
   assert property (@(posedge aclk) disable iff (!aresetn)
@@ -170,12 +190,17 @@ module ill_pwb_regs_checker (
       m_job_valid |-> (!queue_halted && !job_running && (queued_jobs != 0) && (records_held < COMP_DEPTH)))
   else $error("%m: job offered while halted, running, empty or without a record entry");
 
-  offer_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (m_job_valid && !m_job_ready) |=> (m_job_valid && $stable(
-      m_job_addr
-  )))
-  else $error("%m: job offer dropped or changed before the sequencer took it");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_ADDR_W),
+      .VALID_RESET_LOW(1'b1)
+  ) u_job_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(1'b0),
+      .valid(m_job_valid),
+      .ready(m_job_ready),
+      .data(m_job_addr)
+  );
 
   offer_aligned :
   assert property (@(posedge aclk) disable iff (!aresetn)

@@ -125,14 +125,30 @@ module ill_pwb_taps_checker (
 
   default disable iff (!aresetn || job_flush || flushed_reg);
 
-  // Handshakes hold their data until taken
-  row_held :
-  assert property (s_row_valid && !s_row_ready |=> s_row_valid && $stable(row_bus))
-  else $error("tap array: a row changed or left before it was taken");
+  // Handshakes hold their data until taken, except around a flush
+  ill_handshake_checker #(
+      .DATA_W(ROW_BUS_W),
+      .LATE_FLUSH(1'b1)
+  ) u_row_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush || flushed_reg),
+      .valid(s_row_valid),
+      .ready(s_row_ready),
+      .data(row_bus)
+  );
 
-  sum_held :
-  assert property (m_sum_valid && !m_sum_ready |=> m_sum_valid && $stable(sum_bus))
-  else $error("tap array: a sum changed or left before it was taken");
+  ill_handshake_checker #(
+      .DATA_W(2 * `ILL_PWB_LANE_SUM_W + 1),
+      .LATE_FLUSH(1'b1)
+  ) u_sum_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush || flushed_reg),
+      .valid(m_sum_valid),
+      .ready(m_sum_ready),
+      .data(sum_bus)
+  );
 
   sum_known :
   assert property (m_sum_valid |-> !$isunknown(sum_bus))

@@ -51,6 +51,7 @@ module ill_pwb_top_checker (
   localparam int BOUNDARY_BITS = `ILL_AXI_BOUNDARY_BITS;
   localparam int BEAT_BYTES = `ILL_AXI_STRB_W;
   localparam logic [`ILL_AXI_ID_W-1:0] MASTER_ID = '0;
+  localparam int REQUEST_W = `ILL_AXI_ID_W + `ILL_ADDR_W + 8 + 3 + 2 + 4 + 3;
 
   int reads_open_reg;
   int writes_open_reg;
@@ -121,35 +122,49 @@ module ill_pwb_top_checker (
     end
   end
 
-  // Reset
+  // Reset, with the request valids in their handshake checkers
   quiet_in_reset :
   assert property (@(posedge aclk)
       !aresetn |-> !(s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready ||
-                     s_axil_rvalid || m_axi_arvalid || m_axi_rready || m_axi_awvalid ||
-                     m_axi_wvalid || m_axi_bready || irq))
+                     s_axil_rvalid || m_axi_rready || m_axi_bready || irq))
   else $error("%m: valid, ready or irq output high in reset");
 
   // Requests hold until taken
-  read_request_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (m_axi_arvalid && !m_axi_arready) |=> (m_axi_arvalid && $stable(
-      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache, m_axi_arprot}
-  )))
-  else $error("%m: read request dropped or changed before arready");
+  ill_handshake_checker #(
+      .DATA_W(REQUEST_W),
+      .VALID_RESET_LOW(1'b1)
+  ) u_ar_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(1'b0),
+      .valid(m_axi_arvalid),
+      .ready(m_axi_arready),
+      .data({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache, m_axi_arprot})
+  );
 
-  write_request_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (m_axi_awvalid && !m_axi_awready) |=> (m_axi_awvalid && $stable(
-      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache, m_axi_awprot}
-  )))
-  else $error("%m: write request dropped or changed before awready");
+  ill_handshake_checker #(
+      .DATA_W(REQUEST_W),
+      .VALID_RESET_LOW(1'b1)
+  ) u_aw_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(1'b0),
+      .valid(m_axi_awvalid),
+      .ready(m_axi_awready),
+      .data({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache, m_axi_awprot})
+  );
 
-  write_beat_held :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      (m_axi_wvalid && !m_axi_wready) |=> (m_axi_wvalid && $stable(
-      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
-  )))
-  else $error("%m: write beat dropped or changed before wready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_AXI_DATA_W + `ILL_AXI_STRB_W + 1),
+      .VALID_RESET_LOW(1'b1)
+  ) u_w_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(1'b0),
+      .valid(m_axi_wvalid),
+      .ready(m_axi_wready),
+      .data({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
+  );
 
   // Burst form
   read_burst_form :

@@ -5,6 +5,7 @@ rtl/ill_fifo.v
 rtl/ill_skid.v
 rtl/ill_ram_sp.v
 dv/macros/fakeram7_2048x39.v
+dv/checkers/ill_handshake_checker.sv
 dv/checkers/ill_fifo_checker.sv
 dv/checkers/ill_skid_checker.sv
 dv/checkers/ill_common_binds.sv

@@ -14,6 +14,7 @@ rtl/ill_ram_1r1w.v
 dv/macros/fakeram7_256x256.v
 dv/macros/fakeram7_2048x39.v
 dv/macros/fakeram7_64x256.v
+dv/checkers/ill_handshake_checker.sv
 dv/checkers/ill_fifo_checker.sv
 dv/checkers/ill_skid_checker.sv
 dv/checkers/ill_common_binds.sv
