@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run every task of the SymbiYosys files beside this script and summarize them."""
+"""Run every task of the SymbiYosys files of both blocks and summarize them."""
 
 import argparse
 import concurrent.futures
@@ -12,13 +12,15 @@ import sys
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+# The engine's proofs lie beside this script, the beamformer's in its own folder
+FOLDERS = [HERE, os.path.join(HERE, "..", "pwb", "formal")]
 TIME_LIMIT = 1200
 DEFAULT_DEPTH = "20"
 
 
-def task_config(sby, task):
+def task_config(folder, sby, task):
     """Mode, depth and engine of one task, from the pre-processed configuration."""
-    result = subprocess.run(["sby", "--dumpcfg", sby, task], capture_output=True, text=True, cwd=HERE)
+    result = subprocess.run(["sby", "--dumpcfg", sby, task], capture_output=True, text=True, cwd=folder)
     if result.returncode != 0:
         return None
     section = ""
@@ -65,12 +67,12 @@ def read_properties(work, mode):
 
 
 def run_task(job, build):
-    sby, task, config = job
+    folder, sby, task, config = job
     work = os.path.join(build, f"{os.path.splitext(sby)[0]}_{task}")
     start = time.time()
     try:
         result = subprocess.run(["sby", "-f", "-d", work, sby, task], capture_output=True, text=True,
-                                cwd=HERE, timeout=TIME_LIMIT)
+                                cwd=folder, timeout=TIME_LIMIT)
         log = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
         log = "TIME-OUT\n"
@@ -103,20 +105,23 @@ def main():
             return 1
     jobs = []
     ok = True
-    files = sorted(os.path.basename(path) for path in glob.glob(os.path.join(HERE, "*.sby")))
-    if not files:
-        print("formal: FAIL, no .sby file found")
-        return 1
-    for sby in files:
-        listing = subprocess.run(["sby", "--dumptasks", sby], capture_output=True, text=True, cwd=HERE)
+    files = []
+    for folder in FOLDERS:
+        found = sorted(os.path.basename(path) for path in glob.glob(os.path.join(folder, "*.sby")))
+        if not found:
+            print(f"formal: FAIL, no .sby file found in {os.path.relpath(folder)}")
+            return 1
+        files += [(folder, sby) for sby in found]
+    for folder, sby in files:
+        listing = subprocess.run(["sby", "--dumptasks", sby], capture_output=True, text=True, cwd=folder)
         tasks = listing.stdout.split() or [""]
         for task in tasks:
-            config = task_config(sby, task)
+            config = task_config(folder, sby, task)
             if config is None or not config["mode"]:
                 print(f"formal: ERROR {sby} {task}: the configuration does not parse")
                 ok = False
                 continue
-            jobs.append((sby, task, config))
+            jobs.append((folder, sby, task, config))
     print(f"formal: running {len(jobs)} tasks from {len(files)} files on {args.jobs} jobs", flush=True)
 
     start = time.time()

@@ -145,6 +145,17 @@ module ill_pwb_dma_checker (
     end
   end
 
+  // Count write bursts whose last beat was taken
+  int w_bursts_ended;
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn || job_flush) begin
+      w_bursts_ended <= 0;
+    end else begin
+      w_bursts_ended <= w_bursts_ended + int'(w_take && m_axi_wlast);
+    end
+  end
+
   // Expected write bursts of each pass, lanes alternating from lane 0
   addr_t aw_owed_addr[$];
   int aw_owed_len[$];
@@ -632,6 +643,15 @@ module ill_pwb_dma_checker (
   owed_beats_without_strobes :
   assert property (error_seen && m_axi_wvalid && !w_waiting |-> (m_axi_wstrb == '0))
   else $error("%m: write beat with strobes %h after an error", $sampled(m_axi_wstrb));
+
+  owed_beats_flow :
+  assert property (error_seen && (aw_presented > w_bursts_ended) |-> m_axi_wvalid)
+  else $error("%m: %0d write bursts owe beats after an error and no beat is presented",
+              $sampled(aw_presented - w_bursts_ended));
+
+  responses_taken_after_error :
+  assert property (error_seen |-> (m_axi_rready && m_axi_bready))
+  else $error("%m: rready %0b and bready %0b after an error", $sampled(m_axi_rready), $sampled(m_axi_bready));
 
   error_reported_once :
   assert property (dma_error |-> (error_seen && !error_reported))

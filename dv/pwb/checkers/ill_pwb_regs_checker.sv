@@ -223,6 +223,106 @@ module ill_pwb_regs_checker (
   ))))
   else $error("%m: flush left %0d jobs", $sampled(queue_count));
 
+  // Follow the bus writes, which act once both halves are in
+  logic [`ILL_PWB_AXIL_ADDR_W-1:0] bus_addr_reg;
+  logic [`ILL_PWB_AXIL_DATA_W-1:0] bus_data_reg;
+  logic bus_addr_in_reg;
+  logic bus_data_in_reg;
+  logic [`ILL_ADDR_W-`ILL_PWB_AXIL_DATA_W-1:0] submit_high_reg;
+  logic [`ILL_PWB_AXIL_ADDR_W-1:0] bus_offset;
+  logic bus_write;
+  logic bus_submit;
+  logic bus_flush;
+  logic bus_pop;
+
+  assign bus_offset = {bus_addr_reg[`ILL_PWB_AXIL_ADDR_W-1:2], 2'b00};
+  assign bus_write = bus_addr_in_reg && bus_data_in_reg;
+  assign bus_submit = bus_write && (bus_offset == `ILL_PWB_REG_SUBMIT_LO);
+  assign bus_flush = bus_write && (bus_offset == `ILL_PWB_REG_CTRL) && bus_data_reg[`ILL_PWB_CTRL_FLUSH];
+  assign bus_pop = bus_write && (bus_offset == `ILL_PWB_REG_CTRL) && bus_data_reg[`ILL_PWB_CTRL_POP];
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      bus_addr_in_reg <= 1'b0;
+      bus_data_in_reg <= 1'b0;
+      submit_high_reg <= '0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        bus_addr_in_reg <= 1'b1;
+        bus_addr_reg <= s_axil_awaddr;
+      end else if (bus_write) begin
+        bus_addr_in_reg <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        bus_data_in_reg <= 1'b1;
+        bus_data_reg <= s_axil_wdata;
+      end else if (bus_write) begin
+        bus_data_in_reg <= 1'b0;
+      end
+      if (bus_write && (bus_offset == `ILL_PWB_REG_SUBMIT_HI)) begin
+        submit_high_reg <= bus_data_reg[`ILL_ADDR_W-`ILL_PWB_AXIL_DATA_W-1:0];
+      end
+    end
+  end
+
+  // Model the queue by the interface's rules. A flush keeps the running job, and a job that
+  // starts in the flush cycle counts as running.
+  logic [`ILL_ADDR_W-1:0] jobs_expected[$];
+  logic running_expected;
+  logic job_start;
+  logic running_next;
+  int jobs_expected_count;
+  logic [`ILL_ADDR_W-1:0] job_head_expected;
+
+  assign job_start = m_job_valid && m_job_ready;
+  assign running_next = job_start || (running_expected && !job_done);
+
+  always_comb begin
+    jobs_expected_count = jobs_expected.size();
+    job_head_expected = (jobs_expected.size() != 0) ? jobs_expected[0] : '0;
+  end
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      jobs_expected.delete();
+      running_expected <= 1'b0;
+    end else begin
+      running_expected <= running_next;
+      if (job_done && (jobs_expected.size() != 0)) begin
+        void'(jobs_expected.pop_front());
+      end
+      if (bus_flush) begin
+        while (jobs_expected.size() > int'(running_next)) begin
+          void'(jobs_expected.pop_back());
+        end
+      end
+      if (push) begin
+        jobs_expected.push_back({submit_high_reg, bus_data_reg});
+      end
+    end
+  end
+
+  submit_answered :
+  assert property (@(posedge aclk) disable iff (!aresetn) bus_submit == (push || refused))
+  else $error("%m: submit write answered %0b, queued %0b, refused %0b", $sampled(bus_submit), $sampled(push),
+              $sampled(refused));
+
+  full_submit_refused :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      (bus_submit && (queued_jobs == QUEUE_DEPTH)) |-> (refused && !push))
+  else $error("%m: submit to a full queue not refused");
+
+  queue_follows_model :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      (queued_jobs == jobs_expected_count) && (job_running == running_expected))
+  else $error("%m: %0d jobs queued and running %0b, expected %0d and %0b", $sampled(queued_jobs),
+              $sampled(job_running), $sampled(jobs_expected_count), $sampled(running_expected));
+
+  jobs_in_submit_order :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      job_start |-> ((jobs_expected_count != 0) && (m_job_addr == job_head_expected)))
+  else $error("%m: job %h started, expected %h", $sampled(m_job_addr), $sampled(job_head_expected));
+
   // Completion records
   record_room_at_done :
   assert property (@(posedge aclk) disable iff (!aresetn) job_done |-> (records_held < COMP_DEPTH))
@@ -231,6 +331,49 @@ module ill_pwb_regs_checker (
   record_count_in_range :
   assert property (@(posedge aclk) disable iff (!aresetn) records_held <= COMP_DEPTH)
   else $error("%m: %0d completion records held", $sampled(records_held));
+
+  // Model the record codes, and check the code that each COMP_STATUS read returns
+  logic [`ILL_PWB_CODE_W-1:0] codes_expected[$];
+  int records_expected;
+  logic [`ILL_PWB_CODE_W-1:0] head_code_expected;
+  logic status_read_reg;
+  logic status_valid_reg;
+  logic [`ILL_PWB_CODE_W-1:0] status_code_reg;
+
+  always_comb begin
+    records_expected = codes_expected.size();
+    head_code_expected = (codes_expected.size() != 0) ? codes_expected[0] : '0;
+  end
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      codes_expected.delete();
+      status_read_reg <= 1'b0;
+    end else begin
+      if (bus_pop && (codes_expected.size() != 0)) begin
+        void'(codes_expected.pop_front());
+      end
+      if (job_done) begin
+        codes_expected.push_back(done_code);
+      end
+      if (s_axil_arvalid && s_axil_arready) begin
+        status_read_reg <= ({s_axil_araddr[`ILL_PWB_AXIL_ADDR_W-1:2], 2'b00} == `ILL_PWB_REG_COMP_STATUS);
+        status_valid_reg <= (codes_expected.size() != 0);
+        status_code_reg <= head_code_expected;
+      end
+    end
+  end
+
+  records_follow_model :
+  assert property (@(posedge aclk) disable iff (!aresetn) records_held == records_expected)
+  else $error("%m: %0d completion records held, expected %0d", $sampled(records_held), $sampled(records_expected));
+
+  records_in_completion_order :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      (s_axil_rvalid && status_read_reg) |->
+      ((s_axil_rdata[`ILL_PWB_COMP_CODE] == status_code_reg) && (s_axil_rdata[`ILL_PWB_COMP_VALID] == status_valid_reg)))
+  else $error("%m: COMP_STATUS %h, expected code %0d held %0b", $sampled(s_axil_rdata), $sampled(status_code_reg),
+              $sampled(status_valid_reg));
 
   // Interrupt
   causes_set :
