@@ -54,17 +54,11 @@ module ill_pwb_compound_checker (
   assign acc_read   = acc_ce[0] && !acc_we;
   assign acc_write  = acc_ce[0] && acc_we;
 
-  // Transfers held back
-  logic cpass_waits;
-  logic sum_waits;
-  logic [LANES-1:0] pix_waits;
+  // Transfers
   logic [2*SUM_W:0] sum_row;
   logic [OUT_W-1:0] pixel0;
   logic [OUT_W-1:0] pixel1;
 
-  assign cpass_waits = s_cpass_valid && !s_cpass_ready && !job_flush;
-  assign sum_waits = s_sum_valid && !s_sum_ready && !job_flush;
-  assign pix_waits = m_pix_valid & ~m_pix_ready & {LANES{!job_flush}};
   assign sum_row = {s_sum_last, s_sum1, s_sum0};
   assign pixel0 = m_pix_data[OUT_W-1:0];
   assign pixel1 = m_pix_data[2*OUT_W-1:OUT_W];
@@ -495,21 +489,53 @@ module ill_pwb_compound_checker (
   default disable iff (!aresetn);
 
   // Handshakes
-  cpass_held :
-  assert property (cpass_waits |=> (job_flush || (s_cpass_valid && $stable(s_cpass_data))))
-  else $error("%m: pass descriptor withdrawn or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_PWB_PD_W),
+      .LATE_FLUSH(1'b1)
+  ) u_cpass_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(s_cpass_valid),
+      .ready(s_cpass_ready),
+      .data(s_cpass_data)
+  );
 
-  sum_held :
-  assert property (sum_waits |=> (job_flush || (s_sum_valid && $stable(sum_row))))
-  else $error("%m: lane sums withdrawn or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(2 * SUM_W + 1),
+      .LATE_FLUSH(1'b1)
+  ) u_sum_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(s_sum_valid),
+      .ready(s_sum_ready),
+      .data(sum_row)
+  );
 
-  pixel0_held :
-  assert property (pix_waits[0] |=> (job_flush || (m_pix_valid[0] && $stable(pixel0))))
-  else $error("%m: lane 0 pixel withdrawn or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(OUT_W),
+      .LATE_FLUSH(1'b1)
+  ) u_pixel0_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_pix_valid[0]),
+      .ready(m_pix_ready[0]),
+      .data(pixel0)
+  );
 
-  pixel1_held :
-  assert property (pix_waits[1] |=> (job_flush || (m_pix_valid[1] && $stable(pixel1))))
-  else $error("%m: lane 1 pixel withdrawn or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(OUT_W),
+      .LATE_FLUSH(1'b1)
+  ) u_pixel1_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_pix_valid[1]),
+      .ready(m_pix_ready[1]),
+      .data(pixel1)
+  );
 
   flush_empties :
   assert property (job_flush |=> (m_pix_valid == '0))

@@ -131,35 +131,60 @@ module ill_pwb_seq_checker (
   end
 
   // Output handshakes
-  desc_held :
-  assert property (@(posedge aclk) disable iff (!aresetn) (m_desc_valid && !m_desc_ready && !job_flush) |=> (m_desc_valid && $stable(
-      m_desc_addr
-  )))
-  else $error("%m: descriptor request dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_ADDR_W)
+  ) u_desc_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_desc_valid),
+      .ready(m_desc_ready),
+      .data(m_desc_addr)
+  );
 
-  fill_held :
-  assert property (@(posedge aclk) disable iff (!aresetn) (m_fill_valid && !m_fill_ready && !job_flush) |=> (m_fill_valid && $stable(
-      m_fill_data
-  )))
-  else $error("%m: fill dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_PWB_FD_W)
+  ) u_fill_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_fill_valid),
+      .ready(m_fill_ready),
+      .data(m_fill_data)
+  );
 
-  pass_held :
-  assert property (@(posedge aclk) disable iff (!aresetn) (m_pass_valid && !m_pass_ready && !job_flush) |=> (m_pass_valid && $stable(
-      m_pass_data
-  )))
-  else $error("%m: pass dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_PWB_PD_W)
+  ) u_pass_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_pass_valid),
+      .ready(m_pass_ready),
+      .data(m_pass_data)
+  );
 
-  cpass_held :
-  assert property (@(posedge aclk) disable iff (!aresetn) (m_cpass_valid && !m_cpass_ready && !job_flush) |=> (m_cpass_valid && $stable(
-      m_cpass_data
-  )))
-  else $error("%m: compounder pass dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_PWB_PD_W)
+  ) u_cpass_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_cpass_valid),
+      .ready(m_cpass_ready),
+      .data(m_cpass_data)
+  );
 
-  seg_held :
-  assert property (@(posedge aclk) disable iff (!aresetn) (m_seg_valid && !m_seg_ready && !job_flush) |=> (m_seg_valid && $stable(
-      m_seg_data
-  )))
-  else $error("%m: segment dropped or changed before ready");
+  ill_handshake_checker #(
+      .DATA_W(`ILL_PWB_SD_W)
+  ) u_seg_handshake (
+      .aclk(aclk),
+      .aresetn(aresetn),
+      .flush(job_flush),
+      .valid(m_seg_valid),
+      .ready(m_seg_ready),
+      .data(m_seg_data)
+  );
 
   // Job start and completion
   one_request :
