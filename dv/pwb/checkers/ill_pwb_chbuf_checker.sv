@@ -129,6 +129,19 @@ module ill_pwb_chbuf_checker (
   assert property (|rd_en |-> half_filled[rd_half])
   else $error("channel buffer: read of half %0d, which is not filled", rd_half);
 
+  // The array releases a half only after its last read, and no fill write meets a word of the
+  // half still on the bank outputs from the cycle before
+  read_before_release :
+  assert property (|rd_en |-> !half_release[rd_half])
+  else $error("channel buffer: read of half %0d in the cycle of its release", $sampled(rd_half));
+
+  write_after_read_landed :
+  assert property (|rd_en |=> !(chw_valid && (chw_half == $past(rd_half))))
+  else
+    $error(
+        "channel buffer: fill write into half %0d in the cycle after its read", $sampled(chw_half)
+    );
+
   controls_known :
   assert property (write_known && read_known)
   else $error("channel buffer: a control input is unknown");

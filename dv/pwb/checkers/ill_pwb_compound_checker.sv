@@ -550,4 +550,47 @@ module ill_pwb_compound_checker (
   assert property (entry_push_valid |-> entry_push_ready)
   else $error("%m: read word pushed into a full queue");
 
+  // Words written by one angle and not yet read by the next
+  logic [DEPTH-1:0] unread_reg[LANES];
+  logic [LANES-1:0] unread;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      unread[lane] = unread_reg[lane][acc_addr];
+    end
+  end
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn || job_flush) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        unread_reg[lane] <= '0;
+      end
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (acc_ce[lane]) begin
+          unread_reg[lane][acc_addr] <= acc_we;
+        end
+      end
+    end
+  end
+
+  // Each word alternates between the write of one angle and the read of the next
+  read_after_write_landed :
+  assert property (acc_read |-> ((acc_ce & ~unread) == '0))
+  else
+    $error(
+        "%m: word %0d read in lanes %b before the previous angle's write landed",
+        $sampled(acc_addr),
+        $sampled(acc_ce & ~unread)
+    );
+
+  write_after_read :
+  assert property (acc_write |-> ((acc_ce & unread) == '0))
+  else
+    $error(
+        "%m: word %0d written again in lanes %b before the next angle read it",
+        $sampled(acc_addr),
+        $sampled(acc_ce & unread)
+    );
+
 endmodule

@@ -232,6 +232,37 @@ module ill_pwb_seq_checker (
   assert property (@(posedge aclk) disable iff (!aresetn || job_flush) (half_release & ~owned_reg) == 2'b00)
   else $error("%m: release of a half that was not filled");
 
+  // Keep the halves of the fills in flight, oldest first. A half is filled for the array only
+  // once no fill of it is left in flight.
+  logic fill_queue_half[2];
+  logic [1:0] fill_slot;
+  logic [1:0] filling;
+
+  assign fill_slot = outstanding_reg - {1'b0, fill_done};
+
+  always_ff @(posedge aclk) begin
+    if (fill_done) begin
+      fill_queue_half[0] <= fill_queue_half[1];
+    end
+    if (fill_push && !fill_slot[1]) begin
+      fill_queue_half[fill_slot[0]] <= fill_half;
+    end
+  end
+
+  always_comb begin
+    filling = 2'b00;
+    if (outstanding_reg != 2'd0) begin
+      filling[fill_queue_half[0]] = 1'b1;
+    end
+    if (outstanding_reg == 2'd2) begin
+      filling[fill_queue_half[1]] = 1'b1;
+    end
+  end
+
+  filled_half_complete :
+  assert property (@(posedge aclk) disable iff (!aresetn || job_flush) (half_filled & filling) == 2'b00)
+  else $error("%m: half filled for the array while its fill is in flight");
+
   // Nothing new after an abort
   no_fill_after_abort :
   assert property (@(posedge aclk) disable iff (!aresetn) !(abort_seen_reg && new_fill))
