@@ -93,11 +93,33 @@ coverage-pwb:
 	python3 scripts/coverage_report.py --block pwb --build $(BUILD)/pwb-cov --jobs $(COV_JOBS) \
 	  --log $(BUILD)/pwb-cov/report.txt
 
-# Formal proofs of the FIFO, queue, job start, DMA, tile ownership and record path
+# Formal proofs of both blocks, and the exhaustive run of the beamformer's receive path
 FORMAL_JOBS ?= 4
 
 formal:
-	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
+	@status=0; \
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) || status=1; \
+	$(MAKE) --no-print-directory formal-rx || status=1; \
+	exit $$status
+
+# Exhaustive run of the beamformer's receive generator and its square root
+# over every legal row and offset
+RX_SOURCE = dv/pwb/formal/rx_exhaustive
+RX_BUILD = $(BUILD)/formal/rx_exhaustive
+RX_TIME_LIMIT = 900
+
+.PHONY: formal-rx
+
+formal-rx:
+	@mkdir -p $(RX_BUILD)
+	@echo "formal: building the receive path harness, messages in $(RX_BUILD)/build.log"
+	@verilator --cc --exe --build -j 1 -Irtl --top-module rx_probe --Mdir $(RX_BUILD) -o rx_exhaustive \
+	  -CFLAGS -O2 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
+	  $(RX_SOURCE)/rx_probe.sv $(RX_SOURCE)/rx_gen_probe.sv rtl/ill_pwb_delay_steps.v rtl/ill_pwb_delay_gen.v \
+	  rtl/ill_pwb_isqrt.v $(RX_SOURCE)/rx_main.cpp >$(RX_BUILD)/build.log 2>&1 || \
+	  { tail -20 $(RX_BUILD)/build.log; echo "formal: FAIL, the receive path harness does not build"; exit 1; }
+	@timeout $(RX_TIME_LIMIT) $(RX_BUILD)/rx_exhaustive || \
+	  { echo "formal: FAIL, receive path (exit $$?, $(RX_TIME_LIMIT) s limit)"; exit 1; }
 
 # Beamformer units whose rows of dv/pwb/mutants.tsv run
 PWB_MUTANT_UNITS = regs,seq,dma,chbuf,delay,taps,compound
