@@ -4,6 +4,12 @@
 SIM_CMD = poppy sim --cache $(BUILD)/sim-cache
 SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
 SIM_NO_ASSERT = --no-assert
+# $(call SIM_DPI_LOAD,library) loads C code that SIM_DPI_BUILD has built once
+# for every run of a testbench, because the simulator would otherwise compile
+# the C sources again for each run. The flags are those of its own build of C
+# sources, and svdpi.h is the standard one that Verilator ships.
+SIM_DPI_BUILD = cc -w -O1 -shared -fPIC -I$(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
+SIM_DPI_LOAD = -sv_lib $(1)
 
 # Elaboration checks
 ELAB_CMD = gatesyn lint --rules chip --no-latches
