@@ -39,6 +39,7 @@ lint-pwb:
 test: $(BUILD)/model_check $(BUILD)/pwb_model_check
 	$(PYTHON) scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) \
 	  --sim "$(SIM_CMD)" --random-start "$(call SIM_RANDOM_START,SEED,DUT)" \
+	  --dpi-build "$(SIM_DPI_BUILD)" --dpi-load "$(call SIM_DPI_LOAD,LIB)" \
 	  --model "$(MODEL_SRC)" --model-check $(BUILD)/model_check --pwb-model-check $(BUILD)/pwb_model_check
 
 $(BUILD)/model_check: $(wildcard dv/model/*.c dv/model/*.h)

@@ -4,6 +4,8 @@
 import argparse
 import collections
 import concurrent.futures
+import hashlib
+import heapq
 import math
 import os
 import re
@@ -27,6 +29,8 @@ LOG_TAIL_LINES = 400
 ERROR_LIMIT = 200
 ERROR_LINE = re.compile(r"^\s*Time: \d+\s+Scope:|^\[\d+\] %Error")
 BMODE_DEFINE = "ILL_TB_BMODE"
+DPI_BUILDS = {}
+DPI_LOCK = threading.Lock()
 
 # Target figures by group, in the order of the summary table
 KNOWN_TARGETS = "dv/tb/known_targets.list"
@@ -180,16 +184,74 @@ def run_logged(command, log_path, time_limit, cwd=None):
     return text, code
 
 
-def run_test(test, args):
-    tag = f"{test['name']}_{test['seed']}" + ("_bmode" if BMODE_DEFINE in test["defines"] else "")
-    work = os.path.join(args.build, "tests", tag)
-    os.makedirs(work, exist_ok=True)
+def test_tag(test):
+    return f"{test['name']}_{test['seed']}" + ("_bmode" if BMODE_DEFINE in test["defines"] else "")
+
+
+def test_sources(test, args):
+    return test["c"] if "c" in test else shlex.split(args.model)
+
+
+def build_key(test, args):
+    """What the simulator builds a run from. Runs that differ only in seed and plusargs share one build."""
+    start = test["seed"] if test["init"] == "random" else ""
+    return (args.rtl_root, test["files"], test["top"], tuple(test_sources(test, args)), tuple(test["defines"]),
+            test["init"], start)
+
+
+def shared_listing(test, args):
+    """Write the flattened file list once for each content, under a name that every run of that content shares.
+
+    The simulator keys its build cache on the list's path, so a list in each run's own folder is never reused.
+    """
     words = []
     flatten(test["files"], args.rtl_root, words)
-    listing = os.path.join(work, "files.f")
-    with open(listing, "w") as handle:
-        handle.write("\n".join(words) + "\n")
-    sources = test["c"] if "c" in test else shlex.split(args.model)
+    text = "\n".join(words) + "\n"
+    folder = os.path.join(args.build, "lists")
+    path = os.path.join(folder, hashlib.sha1(text.encode()).hexdigest()[:16] + ".f")
+    if not os.path.exists(path):
+        os.makedirs(folder, exist_ok=True)
+        partial = f"{path}.{os.getpid()}.{threading.get_ident()}"
+        with open(partial, "w") as handle:
+            handle.write(text)
+        os.replace(partial, path)
+    return path
+
+
+def dpi_library(sources, args):
+    """Build C sources once into a library for every run that loads them. Returns its path and the messages.
+
+    The first run that needs a library builds it, and the runs that need it meanwhile wait for that build.
+    The path is None when the build failed. Each pass builds its libraries again, since their names do not
+    follow the contents of the headers that the sources include.
+    """
+    with DPI_LOCK:
+        entry = DPI_BUILDS.setdefault(tuple(sources), {"lock": threading.Lock()})
+    with entry["lock"]:
+        if "messages" not in entry:
+            folder = os.path.join(args.build, "dpi")
+            os.makedirs(folder, exist_ok=True)
+            library = os.path.join(folder, hashlib.sha1(" ".join(sources).encode()).hexdigest()[:16] + ".so")
+            command = shlex.split(args.dpi_build) + ["-o", library] + list(sources)
+            print(f"test: building {' '.join(sources)} into {library}", flush=True)
+            result = subprocess.run(command, capture_output=True, text=True)
+            entry["path"] = library if result.returncode == 0 else None
+            entry["messages"] = " ".join(shlex.quote(word) for word in command) + "\n" + result.stdout + result.stderr
+    return entry["path"], entry["messages"]
+
+
+def run_test(test, args):
+    work = os.path.join(args.build, "tests", test_tag(test))
+    os.makedirs(work, exist_ok=True)
+    listing = shared_listing(test, args)
+    sources = test_sources(test, args)
+    if sources and args.dpi_build:
+        library, messages = dpi_library(sources, args)
+        if library is None:
+            with open(os.path.join(work, "sim.log"), "w") as handle:
+                handle.write(messages + "error: the C sources do not build\n")
+            return test, False, True, 0.0, os.path.join(work, "sim.log")
+        sources = shlex.split(args.dpi_load.replace("LIB", library[: -len(".so")]))
     command = shlex.split(args.sim) + ["-f", listing] + sources
     command += ["--top", test["top"], "--seed", test["seed"]]
     command += [f"-D{define}" for define in test["defines"]]
@@ -208,6 +270,64 @@ def run_test(test, args):
         re.search(r"error", log, re.I) and not re.search(r"\$error|Assertion|ASSERT|FAIL", log)
     passed = code == 0 and re.search(r"^\s*\d+ passed, 0 failed", log, re.M) is not None
     return test, passed, bool(build_error), seconds, os.path.join(work, "sim.log")
+
+
+def read_durations(path):
+    """Seconds of each run in an earlier pass, by tag, or nothing when there was none."""
+    durations = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for text in handle:
+                words = text.split()
+                if len(words) == 2:
+                    try:
+                        durations[words[0]] = float(words[1])
+                    except ValueError:
+                        pass
+    return durations
+
+
+def write_durations(path, durations):
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path + ".partial", "w") as handle:
+        handle.writelines(f"{tag} {seconds:.1f}\n" for tag, seconds in sorted(durations.items()))
+    os.replace(path + ".partial", path)
+
+
+def run_order(tests, durations):
+    """Longest run first, by the seconds of an earlier pass. Runs that never ran go first, target tests ahead."""
+    def rank(test):
+        seconds = durations.get(test_tag(test))
+        return (seconds is not None, test["name"] not in TEST_FIGURES, -(seconds or 0.0))
+    return sorted(tests, key=rank)
+
+
+def run_all(tests, args):
+    """Run the simulations on args.jobs workers in the given order and yield each result as it finishes.
+
+    The simulator caches a build only when no C source goes into it. The other runs of such a build wait
+    for its first run, so that it is built once and not by several runs at the same time.
+    """
+    ready, held, builders = [], collections.defaultdict(list), set()
+    for index, test in enumerate(tests):
+        key = build_key(test, args)
+        if not test_sources(test, args) and key in builders:
+            held[key].append((index, test))
+        else:
+            builders.add(key)
+            heapq.heappush(ready, (index, test))
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        while ready or running:
+            while ready and len(running) < args.jobs:
+                _, test = heapq.heappop(ready)
+                running[pool.submit(run_test, test, args)] = test
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                test = running.pop(future)
+                for index, sibling in held.pop(build_key(test, args), []):
+                    heapq.heappush(ready, (index, sibling))
+                yield future.result()
 
 
 def run_targets(args):
@@ -393,6 +513,8 @@ def main():
     parser.add_argument("--sim", required=True)
     parser.add_argument("--random-start", default="")
     parser.add_argument("--model", required=True)
+    parser.add_argument("--dpi-build", default="", help="compiler command that builds C sources into a library")
+    parser.add_argument("--dpi-load", default="", help="simulator options that load library LIB")
     parser.add_argument("--model-check", default="build/model_check")
     parser.add_argument("--pwb-model-check", default="build/pwb_model_check")
     parser.add_argument("--rtl-root", default="")
@@ -401,6 +523,9 @@ def main():
     parser.add_argument("--list", action="append", default=[], help="test list to run in place of the project's")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
+    if args.dpi_build and "LIB" not in args.dpi_load:
+        print("test: FAIL, --dpi-build needs --dpi-load with LIB in it")
+        return 1
 
     tests = [test for path in (args.list or TESTS) for test in parse_list(path)]
     if args.only:
@@ -411,8 +536,10 @@ def main():
     if not tests:
         print("test: FAIL, the test lists hold no test")
         return 1
-    # Start the long target runs first, so they do not trail the rest
-    tests.sort(key=lambda test: test["name"] not in TEST_FIGURES)
+    # Start the longest runs first, so they do not trail the rest
+    durations_path = os.path.join(args.build, "tests", "durations.txt")
+    durations = read_durations(durations_path)
+    order = run_order(tests, durations)
     print(f"test: running {len(tests)} simulations on {args.jobs} jobs", flush=True)
     passed, failed, known = 0, [], []
     targets, problems, expected, sources_ran = [], [], [], set()
@@ -420,33 +547,39 @@ def main():
     # Run the model check beside the simulations, since it needs one core for a minute or two
     model_pool = concurrent.futures.ThreadPoolExecutor(max_workers=1)
     model_run = None if args.no_targets else model_pool.submit(run_targets, args)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, ok, build_error, seconds, log in pool.map(lambda item: run_test(item, args), tests):
-            label = "PASS" if ok else ("BUILD-ERROR" if build_error else "FAIL")
-            note = f"  (known issue: {test['known']})" if test["known"] else ""
-            print(f"test: {label:11s} {test['name']} seed {test['seed']} {seconds:6.1f} s{note}", flush=True)
+    for test, ok, build_error, seconds, log in run_all(order, args):
+        label = "PASS" if ok else ("BUILD-ERROR" if build_error else "FAIL")
+        note = f"  (known issue: {test['known']})" if test["known"] else ""
+        print(f"test: {label:11s} {test['name']} seed {test['seed']} {seconds:6.1f} s{note}", flush=True)
+        if not build_error:
+            durations[test_tag(test)] = seconds
 
-            # Collect the target figures the run printed
-            source = f"{test['name']}:{test['seed']}"
-            sources_ran.add(source)
-            build = None
-            if test["top"] == DEFAULT_TOP:
-                build = "bmode" if BMODE_DEFINE in test["defines"] else "rf"
-            elif test["top"] == BEAMFORMER_TOP:
-                build = "pwb"
-            with open(log, errors="replace") as handle:
-                found, bad = parse_targets(handle.read(), source, build)
-            targets += found
-            problems += bad
-            expected += [(figure, build, source) for figure in TEST_FIGURES.get(test["name"], [])]
-            if ok:
-                passed += 1
-                if test["known"]:
-                    print(f"test: {test['name']} now passes; take it off the known-issues list")
-            elif test["known"]:
-                known.append((test, log))
-            else:
-                failed.append((test, log))
+        # Collect the target figures the run printed
+        source = f"{test['name']}:{test['seed']}"
+        sources_ran.add(source)
+        build = None
+        if test["top"] == DEFAULT_TOP:
+            build = "bmode" if BMODE_DEFINE in test["defines"] else "rf"
+        elif test["top"] == BEAMFORMER_TOP:
+            build = "pwb"
+        with open(log, errors="replace") as handle:
+            found, bad = parse_targets(handle.read(), source, build)
+        targets += found
+        problems += bad
+        expected += [(figure, build, source) for figure in TEST_FIGURES.get(test["name"], [])]
+        if ok:
+            passed += 1
+            if test["known"]:
+                print(f"test: {test['name']} now passes; take it off the known-issues list")
+        elif test["known"]:
+            known.append((test, log))
+        else:
+            failed.append((test, log))
+    write_durations(durations_path, durations)
+
+    # Report failures in the order of the lists, whatever order they finished in
+    position = {id(test): index for index, test in enumerate(tests)}
+    failed.sort(key=lambda item: position[id(item[0])])
     for test, log in failed:
         print(f"test: failed {test['name']} seed {test['seed']}, log {log}")
         with open(log) as handle:
