@@ -9,6 +9,9 @@ import re
 import shutil
 import subprocess
 import sys
+import time
+
+from run_tests import TESTS
 
 TABLES = {"engine": "dv/mutants.tsv", "pwb": "dv/pwb/mutants.tsv"}
 PREFIX = {"engine": "m", "pwb": "b"}
@@ -16,7 +19,7 @@ COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 # A waiver that names an equivalence proof is checked by running it on the mutated copy
 PROOF = re.compile(r"dv/(?:pwb/)?formal/[\w.-]+\.eqy")
-PROOF_TIME_LIMIT = 3600
+PROOF_TIME_LIMIT = 900
 
 # Units and the files whose lines may be drawn
 UNITS = {
@@ -180,7 +183,62 @@ def draw(args):
     print(f"mutants: {table} holds {len(rows)} rows")
 
 
+def one_test_lists(names):
+    """Each named test's lines of the project's lists, as (name, seed, list text) in the order of the names.
+
+    A line keeps the 'defaults:' lines above it, so the runner reads it as it reads the project's list.
+    """
+    found = {}
+    for path in TESTS:
+        defaults, prefix = "", ""
+        with open(path) as handle:
+            for text in handle:
+                words = text.partition("#")[0].split()
+                if not words:
+                    continue
+                if words[0] == "defaults:":
+                    defaults += text
+                    prefix = next((word[len("prefix="):] for word in words if word.startswith("prefix=")), prefix)
+                    continue
+                seed = words[1] if len(words) > 1 else "1"
+                found.setdefault(prefix + words[0], []).append((seed, defaults + text))
+    return [(name, seed, text) for name in names for seed, text in found.get(name, [(None, None)])]
+
+
+def run_test(work, index, name, seed, listing, args):
+    """Run one test line on the mutated copy and return its verdict and seconds."""
+    folder = os.path.join(work, "tests", f"{index:02d}_{name}_{seed}")
+    os.makedirs(folder, exist_ok=True)
+    list_path = os.path.join(folder, "test.list")
+    with open(list_path, "w") as handle:
+        handle.write(listing)
+    command = [sys.executable, "scripts/run_tests.py", "--build", folder, "--jobs", "1", "--sim", args.sim,
+               "--model", args.model, "--rtl-root", work, "--list", list_path, "--no-targets"]
+    start = time.time()
+    result = subprocess.run(command, capture_output=True, text=True)
+    seconds = time.time() - start
+    log = result.stdout + result.stderr
+    with open(os.path.join(folder, "run.log"), "w") as handle:
+        handle.write(log)
+    if "BUILD-ERROR" in log:
+        return "build-error", seconds
+    if result.returncode == 0:
+        return "passed", seconds
+    # A run that left no simulation log never tested the copy, so it is no kill
+    logs = []
+    for path in glob.glob(os.path.join(folder, "tests", "*", "sim.log")):
+        with open(path, errors="replace") as handle:
+            logs.append(handle.read())
+    if not logs:
+        return "run-error", seconds
+    failing = [text for text in logs if not re.search(r"^\s*\d+ passed, 0 failed", text, re.M)]
+    if failing and all("TIME-OUT after" in text for text in failing):
+        return "time-out", seconds
+    return "killed", seconds
+
+
 def run_one(row, args):
+    start = time.time()
     work = os.path.abspath(os.path.join(args.build, "mutants", row["id"]))
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree("rtl", os.path.join(work, "rtl"))
@@ -192,7 +250,7 @@ def run_one(row, args):
         # A line that only moved is still the drawn line when its text is unique in the file
         matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return row, "gone", "line no longer holds the drawn text"
+            return row, "gone", "line no longer holds the drawn text", time.time() - start
         number = matches[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
@@ -200,28 +258,27 @@ def run_one(row, args):
         handle.writelines(lines)
     proof = PROOF.search(row["waiver"])
     if proof:
-        return (row, *prove_equivalent(work, target, proof.group(0)))
-    command = [sys.executable, "scripts/run_tests.py", "--build", os.path.join(work, "build"), "--jobs", "1",
-               "--sim", args.sim, "--model", args.model, "--rtl-root", work, "--only", row["test"].replace("+", ","),
-               "--no-targets"]
-    result = subprocess.run(command, capture_output=True, text=True)
-    log = result.stdout + result.stderr
-    with open(os.path.join(work, "run.log"), "w") as handle:
-        handle.write(log)
-    if "BUILD-ERROR" in log:
-        return row, "build-error", "mutated copy does not build"
-    if result.returncode != 0:
-        # A test stopped by the wall clock is no kill; a failure of any other test of the row is
-        failed = []
-        for path in glob.glob(os.path.join(work, "build", "tests", "*", "sim.log")):
-            with open(path, errors="replace") as handle:
-                text = handle.read()
-            if not re.search(r"^\s*\d+ passed, 0 failed", text, re.M):
-                failed.append(text)
-        if failed and all("TIME-OUT after" in text for text in failed):
-            return row, "time-out", "stopped by the wall-clock limit, which is no kill"
-        return row, "killed", ""
-    return row, "survived", ""
+        return (row, *prove_equivalent(work, target, proof.group(0)), time.time() - start)
+
+    # Run the tests one at a time, unit testbenches first, and stop at the first kill
+    names = row["test"].replace("+", ",").split(",")
+    names.sort(key=lambda name: not name.startswith("unit_"))
+    outcome, note = "survived", ""
+    for index, (name, seed, listing) in enumerate(one_test_lists(names)):
+        if listing is None:
+            return row, "run-error", f"no test named {name}", time.time() - start
+        verdict, seconds = run_test(work, index, name, seed, listing, args)
+        print(f"mutants: {row['id']} {name} seed {seed} {verdict} in {seconds:.0f} s", flush=True)
+        if verdict == "killed":
+            return row, "killed", f"by {name} seed {seed}", time.time() - start
+        if verdict == "build-error":
+            return row, "build-error", "mutated copy does not build", time.time() - start
+        if verdict == "run-error":
+            return row, "run-error", f"{name} seed {seed} ran no simulation", time.time() - start
+        if verdict == "time-out":
+            # A test stopped by the wall clock is no kill, but a later test may still kill the row
+            outcome, note = "time-out", f"{name} seed {seed} was stopped by the wall-clock limit, which is no kill"
+    return row, outcome, note, time.time() - start
 
 
 def prove_equivalent(work, target, config_path):
@@ -268,16 +325,20 @@ def run(args):
         chosen += [row for row in block_rows
                    if row["unit"] in enabled and (not args.ids or row["id"] in args.ids.split(","))]
     print(f"mutants: running {len(chosen)} of {len(rows)} rows")
-    outcomes = []
+    outcomes, times = [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, note in pool.map(lambda item: run_one(item, args), chosen):
-            print(f"mutants: {row['id']} {row['unit']:8s} {row['file']}:{row['line']} {outcome} {note}", flush=True)
+        for row, outcome, note, seconds in pool.map(lambda item: run_one(item, args), chosen):
+            print(f"mutants: {row['id']} {row['unit']:8s} {row['file']}:{row['line']} {outcome} {note} "
+                  f"({seconds:.0f} s)", flush=True)
             outcomes.append((row, outcome))
+            times.append((seconds, row["id"]))
+    slowest = ", ".join(f"{name} {seconds:.0f} s" for seconds, name in sorted(times, reverse=True)[:5])
+    print(f"mutants: slowest rows {slowest}")
     killed = sum(1 for _, outcome in outcomes if outcome == "killed")
     proved = [row for row, outcome in outcomes if outcome == "proved"]
     waived = [row for row, outcome in outcomes if outcome in ("survived", "proved") and row["waiver"]]
-    failed = [row for row, outcome in outcomes
-              if outcome in ("not-equivalent", "proof-error") or (outcome != "killed" and not row["waiver"])]
+    # A waiver excuses only a survivor: a row that is gone, does not build, times out or ran no test still fails
+    failed = [row for row, outcome in outcomes if outcome != "killed" and row not in waived]
     print(f"mutants: {killed} killed, {len(waived)} waived survivors ({len(proved)} proved equivalent), "
           f"{len(failed)} not killed")
     # Each block's table may waive at most two of its rows

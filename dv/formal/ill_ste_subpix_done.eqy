@@ -20,8 +20,16 @@ gold-nomatch div_valid_reg
 gold-nomatch div_done_a_reg
 gold-nomatch div_done_l_reg
 
+# Prove each matched signal whole, with the other matched signals as cut points. The flags then
+# sit inside every partition that reads them.
 [collect *]
-group *
+join *
+
+# Try temporal induction over loop-free paths first, and fall back to pdr for a partition it
+# leaves open
+[strategy sat]
+use sat
+depth 5
 
 [strategy pdr]
 use sby
