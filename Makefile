@@ -77,22 +77,15 @@ synth-pwb:
 	@echo "synth: ill_pwb_top, messages in $(BUILD)/synth/pwb/synth.log"
 	$(call SYNTH_RUN,ill_pwb_top,rtl/ill_pwb.f,syn/ill_pwb.sdc,$(BUILD)/synth/pwb)
 
-# Line and branch coverage of the RTL under Verilator, from every test of the list and the unit testbenches
-COV_JOBS ?= 6
+# Line and branch coverage of the RTL under Verilator, from every test of the lists and the unit
+# testbenches, with the cover points. The engine and the beamformer share the jobs and are judged apart.
+COV_JOBS ?= $(JOBS)
 
 .PHONY: coverage formal
 
 coverage:
 	python3 scripts/coverage_report.py --build $(BUILD)/cov --jobs $(COV_JOBS) \
-	  --model "$(MODEL_SRC)" --exclusions dv/coverage_exclusions.txt
-
-# Line and branch coverage of the beamformer from its own tests, kept out of
-# coverage and CI until the block closes
-.PHONY: coverage-pwb
-
-coverage-pwb:
-	python3 scripts/coverage_report.py --block pwb --build $(BUILD)/pwb-cov --jobs $(COV_JOBS) \
-	  --log $(BUILD)/pwb-cov/report.txt
+	  --model "$(MODEL_SRC)" --log $(BUILD)/cov/report.txt
 
 # Formal proofs of both blocks, and the exhaustive run of the beamformer's receive path
 FORMAL_JOBS ?= 4

@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL under Verilator: build each testbench once, run every test, merge, report."""
+"""Line and branch coverage of the RTL under Verilator: build each testbench once, run every test, merge and
+report each block apart."""
 
 import argparse
 import collections
 import concurrent.futures
 import contextlib
 import glob
+import heapq
 import json
 import os
 import re
@@ -28,16 +30,20 @@ BUILD_LIMIT = 1800
 # Fast code in a file larger than this is compiled without optimization
 UNOPTIMIZED_BYTES = 4 << 20
 BMODE_DEFINE = "ILL_TB_BMODE"
-# Each block's RTL, top module, cover plan, exclusions and testbenches. The engine's run leaves the
-# beamformer's testbenches out, and the beamformer's run takes only those.
+# Each block's RTL, top module, cover plan, exclusions, and the testbenches built without optimization.
+# The engine's runs leave the beamformer's testbenches out, and the beamformer's take only those. Each
+# block is merged and judged on its own runs.
 BLOCKS = {
-    "ste": {"rtl": ["rtl/ill_ste_rf.f", "rtl/ill_ste_bmode.f"], "top": "ill_ste_top", "build": "build/cov",
-            "plan": "dv/checkers/ill_ste_cover.sv", "exclusions": "dv/coverage_exclusions.txt",
-            "build_limit": BUILD_LIMIT, "split_compile": False},
-    "pwb": {"rtl": ["rtl/ill_pwb.f"], "top": "ill_pwb_top", "build": "build/pwb-cov", "plan": "",
-            "exclusions": "", "build_limit": 3 * BUILD_LIMIT, "split_compile": True},
+    "ste": {"rtl": ["rtl/ill_ste_rf.f", "rtl/ill_ste_bmode.f"], "top": "ill_ste_top",
+            "plan": ["dv/checkers/ill_ste_cover.sv"], "exclusions": "dv/coverage_exclusions.txt",
+            "build_limit": BUILD_LIMIT, "split_compile": False, "unoptimized": []},
+    "pwb": {"rtl": ["rtl/ill_pwb.f"], "top": "ill_pwb_top",
+            "plan": ["dv/pwb/checkers/ill_pwb_cover.sv", "dv/pwb/checkers/ill_pwb_cover_gen.sv"],
+            "exclusions": "", "build_limit": 3 * BUILD_LIMIT, "split_compile": True,
+            "unoptimized": ["tb_pwb_taps", "tb_compound"]},
 }
 BEAMFORMER_DV = "dv/pwb/"
+RUNS_FILE = "runs.json"
 UNIT_LIST = "dv/unit/tests.list"
 VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
                    "--x-initial", "unique", "--output-split", "3000", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
@@ -60,17 +66,24 @@ def defines_text(defines):
 
 
 class Slots:
-    """A budget of parallel jobs, taken several at a time by a build."""
+    """A budget of parallel jobs, taken several at a time by a build, and handed out by rank, lowest first."""
 
     def __init__(self, count):
         self.free = count
+        self.waiting = []
+        self.serial = 0
         self.condition = threading.Condition()
 
     @contextlib.contextmanager
-    def take(self, count):
+    def take(self, count, rank):
         with self.condition:
-            self.condition.wait_for(lambda: self.free >= count)
+            entry = (rank, self.serial)
+            self.serial += 1
+            heapq.heappush(self.waiting, entry)
+            self.condition.wait_for(lambda: self.waiting[0] == entry and self.free >= count)
+            heapq.heappop(self.waiting)
             self.free -= count
+            self.condition.notify_all()
         try:
             yield
         finally:
@@ -102,14 +115,14 @@ class Tee:
 # ----------------------------------------------------------------------
 # Builds and runs
 
-def block_dv(files, args):
-    """True when a testbench belongs to the block being measured."""
-    return files.startswith(BEAMFORMER_DV) == (args.block == "pwb")
+def block_dv(files, block):
+    """True when a testbench belongs to the block."""
+    return files.startswith(BEAMFORMER_DV) == (block == "pwb")
 
 
-def unit_lists(args):
+def unit_lists(block):
     return sorted(path for path in glob.glob("dv/unit/*/tb_*.f") + glob.glob(BEAMFORMER_DV + "unit/*/tb_*.f")
-                  if block_dv(path, args))
+                  if block_dv(path, block))
 
 
 def test_sources(test, args):
@@ -122,24 +135,25 @@ def test_sources(test, args):
     return sources
 
 
-def collect_tests(args):
-    """Tests of the lists plus one run of every unit testbench that no list names, for the block measured."""
+def collect_tests(args, block):
+    """Tests of the lists plus one run of every unit testbench that no list names, for one block."""
     # The unit list holds unit testbenches of both blocks
-    lists = [path for path in run_tests.TESTS if block_dv(path, args) or path == UNIT_LIST]
+    lists = [path for path in run_tests.TESTS if block_dv(path, block) or path == UNIT_LIST]
     tests = [test for path in lists if os.path.exists(path) for test in run_tests.parse_list(path)
-             if block_dv(test["files"], args)]
+             if block_dv(test["files"], block)]
     for path in lists:
         if not os.path.exists(path):
             log(f"FAIL, test list {path} is missing")
             args.list_missing = True
     listed = {test["files"] for test in tests}
-    for files in unit_lists(args):
+    for files in unit_lists(block):
         if files not in listed:
             top = os.path.splitext(os.path.basename(files))[0]
             tests.append({"name": top, "seed": "1", "top": top, "files": files, "defines": [],
                           "init": "", "plusargs": [], "known": "", "tags": "unit"})
     for test in tests:
         test["sources"] = test_sources(test, args)
+        test["block"] = block
     if args.only:
         tests = [test for test in tests if test["name"] in args.only.split(",")]
     return tests
@@ -149,36 +163,47 @@ def config_key(test):
     return (test["top"], test["files"], tuple(sorted(test["defines"])), tuple(test["sources"]))
 
 
-def build(config, args, jobs):
-    """Verilate one testbench with coverage and return (ok, seconds, binary, log path)."""
+def build(config, jobs):
+    """Verilate one testbench with coverage and return (ok, seconds, binary, log path).
+
+    Verilator skips its own run when every input and output is unchanged, and make then finds every
+    object current, so a testbench built before in the same folder is not built again.
+    """
     top, files, defines, sources = config["key"]
+    block = BLOCKS[config["block"]]
     work = config["dir"]
     os.makedirs(work, exist_ok=True)
     words = []
     run_tests.flatten(files, "", words)
     listing = os.path.join(work, "files.f")
-    with open(listing, "w") as handle:
-        handle.write("\n".join(words) + "\n")
+    text = "\n".join(words) + "\n"
+    if not os.path.exists(listing) or open(listing).read() != text:
+        with open(listing, "w") as handle:
+            handle.write(text)
     sources = list(sources)
     include_dirs = sorted({os.path.abspath(os.path.dirname(source)) for source in sources})
-    split = BLOCKS[args.block]["split_compile"]
+    split = block["split_compile"]
     cflags = " ".join(([] if split else ["-O1"]) + [f"-I{path}" for path in include_dirs])
     obj = os.path.join(work, "obj")
     flags = VERILATOR_FLAGS
     if split:
-        flags = [flag for flag in VERILATOR_FLAGS if flag != "--binary"] + ["--cc", "--exe", "--main"]
+        # Keep every file its own object, since the build jobs would otherwise set as many groups of
+        # concatenated files, and a group that holds the large file of fast code is compiled at -O1
+        flags = [flag for flag in VERILATOR_FLAGS if flag != "--binary"] + ["--cc", "--exe", "--main",
+                                                                            "--output-groups", "0"]
     command = ["verilator"] + flags + ["--top-module", top, "-Mdir", obj, "-o", "sim", "--build-jobs", str(jobs)]
     command += [f"+define+{define}" for define in defines]
     command += ["-f", listing] + sources + (["-CFLAGS", cflags] if cflags else []) + ["-LDFLAGS", "-lm"]
     start = time.time()
     build_log = os.path.join(work, "build.log")
-    limit = BLOCKS[args.block]["build_limit"]
+    limit = block["build_limit"]
     commands = [command]
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=limit)
         text, code = result.stdout + result.stderr, result.returncode
         if split and code == 0:
-            command = ["make", "-C", obj, "-f", write_compile_rules(obj, top, sources), "-j", str(jobs), "default"]
+            rules = write_compile_rules(obj, top, sources, top not in block["unoptimized"])
+            command = ["make", "-C", obj, "-f", rules, "-j", str(jobs), "default"]
             commands.append(command)
             result = subprocess.run(command, capture_output=True, text=True,
                                     timeout=max(1, limit - (time.time() - start)))
@@ -191,17 +216,22 @@ def build(config, args, jobs):
     return code == 0 and os.path.exists(binary), time.time() - start, binary, build_log
 
 
-def write_compile_rules(obj, top, sources):
+def write_compile_rules(obj, top, sources, optimize):
     """Write a makefile over Verilator's own that compiles the model at -O1, but its slow code and any very
-    large file of fast code at -O0, and the C sources as C, and return its name.
+    large file of fast code at -O0, and the C sources as C, and return its name. A testbench that is not
+    to be optimized is compiled at -O0 throughout.
 
     A test program written as module tasks is inlined into one coroutine of several hundred thousand
-    lines, which gcc does not finish in an hour at -O1 and compiles in minutes at -O0.
+    lines, which gcc does not finish in an hour at -O1 and compiles in minutes at -O0. The tap array's
+    unit testbench took 316 s of CPU to build at -O1 and 99 s at -O0, and a run 8 s and 50 s, so its three
+    runs are cheaper at -O0, as are the compounder's runs of a few seconds. The delay generator's runs
+    take minutes, so it keeps -O1.
     """
     prefix = f"V{top}"
+    level = "-O1" if optimize else "-O0"
     large = sorted(name for name in os.listdir(obj) if name.startswith(prefix) and name.endswith(".cpp")
                    and "__Slow" not in name and os.path.getsize(os.path.join(obj, name)) > UNOPTIMIZED_BYTES)
-    lines = [f"include {prefix}.mk", "OPT_FAST = -O1", "OPT_SLOW = -O0", "OPT_GLOBAL = -O1"]
+    lines = [f"include {prefix}.mk", f"OPT_FAST = {level}", "OPT_SLOW = -O0", f"OPT_GLOBAL = {level}"]
 
     # The precompiled header holds -O1 code, so these files read the header itself
     for name in large:
@@ -216,8 +246,11 @@ def write_compile_rules(obj, top, sources):
             lines += [f"{target}: {os.path.abspath(source)}",
                       "\t$(CC) $(OPT_FAST) -std=gnu11 -I$(VERILATOR_ROOT)/include/vltstd $(VM_USER_CFLAGS) -c -o $@ $<"]
     name = "coverage.mk"
-    with open(os.path.join(obj, name), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
+    text = "\n".join(lines) + "\n"
+    path = os.path.join(obj, name)
+    if not os.path.exists(path) or open(path).read() != text:
+        with open(path, "w") as handle:
+            handle.write(text)
     return name
 
 
@@ -227,7 +260,7 @@ def test_tag(test):
 
 def run_one(test, binary, args):
     tag = test_tag(test)
-    work = os.path.join(args.build, "tests", tag)
+    work = os.path.join(args.build, test["block"], "tests", tag)
     os.makedirs(work, exist_ok=True)
     data = os.path.join(work, "coverage.dat")
     if os.path.exists(data):
@@ -246,26 +279,34 @@ def run_one(test, binary, args):
 
 
 def run_all(args):
-    """Build every configuration, run every test and merge the passing runs. Returns (ok, notes)."""
-    tests = collect_tests(args)
+    """Build every configuration of the blocks measured, run every test and merge each block's passing runs.
+
+    Returns (ok, notes by block, times by block).
+    """
+    tests = [test for block in args.blocks for test in collect_tests(args, block)]
+    if args.only:
+        args.blocks = [block for block in args.blocks if any(test["block"] == block for test in tests)]
+    notes = {block: [] for block in args.blocks}
+    times = {block: {"builds": [], "runs": [], "end": 0.0} for block in args.blocks}
     if getattr(args, "list_missing", False):
-        return False, []
+        return False, notes, times
     if not tests:
         log("FAIL, no test selected")
-        return False, []
+        return False, notes, times
     configs = {}
     for test in tests:
-        key = config_key(test)
+        key = (test["block"],) + config_key(test)
         if key not in configs:
             words = []
             run_tests.flatten(test["files"], "", words)
-            configs[key] = {"key": key, "dir": os.path.join(args.build, f"build_{len(configs)}_{key[0]}"),
-                            "tests": [], "large": f"rtl/{BLOCKS[args.block]['top']}.v" in words}
+            index = sum(1 for other in configs if other[0] == test["block"])
+            configs[key] = {"key": key[1:], "block": test["block"], "tests": [],
+                            "dir": os.path.join(args.build, test["block"], f"build_{index}_{key[1]}"),
+                            "large": f"rtl/{BLOCKS[test['block']]['top']}.v" in words}
         configs[key]["tests"].append(test)
-    notes = []
-    if args.block == "ste" and not any(BMODE_DEFINE in key[2] for key in configs):
-        notes.append(f"no test of {run_tests.TESTS} sets define={BMODE_DEFINE}, so code that only the bmode "
-                     "build elaborates is not measured")
+    if "ste" in args.blocks and not any(BMODE_DEFINE in key[3] for key in configs if key[0] == "ste"):
+        notes["ste"].append(f"no test of {run_tests.TESTS} sets define={BMODE_DEFINE}, so code that only the "
+                            "bmode build elaborates is not measured")
 
     # Build every testbench and run its tests as soon as it is built, longest first, within the job budget
     timing_path = os.path.join(args.build, "durations.json")
@@ -274,37 +315,43 @@ def run_all(args):
         with open(timing_path) as handle:
             durations = json.load(handle)
     slots = Slots(args.jobs)
-    outcome = {"ok": True, "data": [], "failed": []}
+    outcome = {"ok": True, "data": collections.defaultdict(list), "failed": []}
     lock = threading.Lock()
     test_futures = []
     start = time.time()
 
     def run_test(test, binary):
-        with slots.take(1):
+        with slots.take(1, (1, -durations.get(f"{test['block']}/{test_tag(test)}", 0.0))):
             test, passed, seconds, test_log, data = run_one(test, binary, args)
         with lock:
-            durations[test_tag(test)] = round(seconds, 1)
+            durations[f"{test['block']}/{test_tag(test)}"] = round(seconds, 1)
+            times[test["block"]]["runs"].append(seconds)
+            times[test["block"]]["end"] = max(times[test["block"]]["end"], time.time() - start)
         known = test.get("known", "")
         label = "PASS" if passed else ("KNOWN-FAIL" if known else "FAIL")
-        log(f"{label:10s} {test['name']} seed {test['seed']}{defines_text(test['defines'])} {seconds:6.1f} s"
-            f"{'  (known issue: ' + known + ')' if known else ''}")
+        log(f"{label:10s} {test['block']} {test['name']} seed {test['seed']}{defines_text(test['defines'])} "
+            f"{seconds:6.1f} s{'  (known issue: ' + known + ')' if known else ''}")
         if passed and known:
             log(f"{test['name']} seed {test['seed']}{defines_text(test['defines'])} passes under Verilator, "
                 "whose random stream for a seed differs from the simulator's, so the known issue is not repeated here")
         with lock:
             if passed:
-                outcome["data"].append(data)
+                outcome["data"][test["block"]].append((test, data))
             elif not known:
                 outcome["failed"].append((test, test_log))
 
     # The top-level builds share the job budget, and each unit testbench takes one job
     large_count = sum(1 for config in configs.values() if config["large"])
 
-    def build_and_run(config, pool):
+    def build_and_run(config, rank, pool):
         jobs = max(1, args.jobs // large_count) if config["large"] else 1
-        with slots.take(jobs):
-            built, seconds, binary, build_log = build(config, args, jobs)
-        log(f"{'built' if built else 'BUILD-ERROR'} {config['key'][0]} from {config['key'][1]}"
+        with slots.take(jobs, (0, rank)):
+            built, seconds, binary, build_log = build(config, jobs)
+        with lock:
+            durations[f"{config['block']}/build {os.path.basename(config['dir'])}"] = round(seconds, 1)
+            times[config["block"]]["builds"].append(seconds)
+            times[config["block"]]["end"] = max(times[config["block"]]["end"], time.time() - start)
+        log(f"{'built' if built else 'BUILD-ERROR'} {config['block']} {config['key'][0]} from {config['key'][1]}"
             f"{defines_text(config['key'][2])} in {seconds:.0f} s on {jobs} jobs")
         if not built:
             with lock:
@@ -316,13 +363,22 @@ def run_all(args):
                 log(f"CANNOT-RUN {test['name']} seed {test['seed']}: its testbench did not build under Verilator")
             return
         with lock:
-            for test in sorted(config["tests"], key=lambda test: -durations.get(test_tag(test), 0.0)):
+            for test in sorted(config["tests"],
+                               key=lambda test: -durations.get(f"{test['block']}/{test_tag(test)}", 0.0)):
                 test_futures.append(pool.submit(run_test, test, binary))
 
-    ordered = sorted(configs.values(), key=lambda config: (not config["large"], -len(config["tests"])))
-    log(f"building {len(ordered)} testbenches and running {len(tests)} tests on {args.jobs} jobs")
+    # Builds take the free jobs before any test, the top levels first and the longest first, as the last
+    # run in this folder timed them. With no such run, the beamformer's build goes first, because it
+    # takes longest. Tests then run longest first.
+    def build_order(config):
+        seconds = durations.get(f"{config['block']}/build {os.path.basename(config['dir'])}", 0.0)
+        return (not config["large"], -seconds, not BLOCKS[config["block"]]["split_compile"], -len(config["tests"]))
+
+    ordered = sorted(configs.values(), key=build_order)
+    log(f"building {len(ordered)} testbenches of {', '.join(args.blocks)} and running {len(tests)} tests "
+        f"on {args.jobs} jobs")
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(ordered) + args.jobs) as pool:
-        build_futures = [pool.submit(build_and_run, config, pool) for config in ordered]
+        build_futures = [pool.submit(build_and_run, config, rank, pool) for rank, config in enumerate(ordered)]
         for future in build_futures:
             future.result()
         index = 0
@@ -335,35 +391,50 @@ def run_all(args):
             for future in pending:
                 future.result()
     log(f"builds and tests took {time.time() - start:.0f} s")
-    with open(timing_path, "w") as handle:
-        json.dump(durations, handle, indent=1, sort_keys=True)
     ok = outcome["ok"]
-    data_files = outcome["data"]
     for test, test_log in outcome["failed"]:
         ok = False
-        log(f"failed {test['name']} seed {test['seed']} under Verilator, log {test_log}")
+        log(f"failed {test['block']} {test['name']} seed {test['seed']} under Verilator, log {test_log}")
         with open(test_log) as handle:
             lines = [line for line in handle if re.search(r"error|mismatch|FAIL|fatal", line, re.I)]
         print("".join(lines[:12]), end="")
-    if not data_files:
-        log("FAIL, no coverage data was written")
-        return False, notes
 
-    merged = os.path.join(args.build, "merged.dat")
-    result = subprocess.run(["verilator_coverage", "--write", merged] + data_files, capture_output=True, text=True)
+    # Merge each block's runs apart
+    for block in args.blocks:
+        ok = merge(args, block, outcome["data"][block]) and ok
+    with open(timing_path, "w") as handle:
+        json.dump(durations, handle, indent=1, sort_keys=True)
+    return ok, notes, times
+
+
+def merge(args, block, runs):
+    """Merge one block's passing runs, annotate the sources and list the runs. Returns False on a failure."""
+    work = os.path.join(args.build, block)
+    merged = os.path.join(work, "merged.dat")
+    for name in (merged, os.path.join(work, RUNS_FILE)):
+        if os.path.exists(name):
+            os.remove(name)
+    if not runs:
+        log(f"FAIL, no coverage data was written for {block}")
+        return False
+    result = subprocess.run(["verilator_coverage", "--write", merged] + [data for _, data in runs],
+                            capture_output=True, text=True)
     if result.returncode != 0 or not os.path.exists(merged):
-        log("FAIL, verilator_coverage could not merge the runs")
+        log(f"FAIL, verilator_coverage could not merge the runs of {block}")
         print(result.stdout + result.stderr, end="")
-        return False, notes
-    annotated = os.path.join(args.build, "annotated")
+        return False
+    annotated = os.path.join(work, "annotated")
     result = subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged],
                             capture_output=True, text=True)
     if result.returncode != 0:
-        log("FAIL, verilator_coverage could not annotate the merged data")
+        log(f"FAIL, verilator_coverage could not annotate the merged data of {block}")
         print(result.stdout + result.stderr, end="")
-        return False, notes
-    log(f"merged {len(data_files)} runs into {merged}, annotated sources in {annotated}")
-    return ok, notes
+        return False
+    with open(os.path.join(work, RUNS_FILE), "w") as handle:
+        json.dump([{"name": test["name"], "seed": test["seed"], "defines": test["defines"], "data": data}
+                   for test, data in runs], handle, indent=1)
+    log(f"merged {len(runs)} runs of {block} into {merged}, annotated sources in {annotated}")
+    return True
 
 
 # ----------------------------------------------------------------------
@@ -508,13 +579,43 @@ def file_units(block):
     return units
 
 
-def report(args, notes):
-    points = read_points(os.path.join(args.build, "merged.dat"))
-    if args.exclusions:
-        exclusions, waivers = read_exclusions(args.exclusions)
+def cover_hits(work):
+    """Names of the runs that hit each cover point, from the run list of the merge."""
+    path = os.path.join(work, RUNS_FILE)
+    if not os.path.exists(path):
+        raise ReportError(f"{path} is missing")
+    with open(path) as handle:
+        runs = json.load(handle)
+    hits = collections.defaultdict(list)
+    for run in runs:
+        name = f"{run['name']} {run['seed']}{defines_text(run['defines'])}"
+        labels = set()
+        with open(run["data"], "rb") as handle:
+            for text in handle:
+                if b"v_user" not in text:
+                    continue
+                match = POINT_LINE.match(text.decode("latin-1").rstrip("\n"))
+                if not match:
+                    raise ReportError(f"{run['data']}: unparsed cover line")
+                fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+                if int(match.group(2)) > 0:
+                    labels.add(fields.get("o", ""))
+        for label in labels:
+            hits[label].append(name)
+    return hits
+
+
+def report(args, block, notes):
+    """Print one block's coverage and cover points. Returns (ok, line %, branch %, covers hit, covers)."""
+    work = os.path.join(args.build, block)
+    exclusion_path = args.exclusions if args.exclusions is not None else BLOCKS[block]["exclusions"]
+    print(f"coverage: ---- {block} ({BLOCKS[block]['top']}), data in {work}")
+    points = read_points(os.path.join(work, "merged.dat"))
+    if exclusion_path:
+        exclusions, waivers = read_exclusions(exclusion_path)
     else:
         exclusions, waivers = [], {}
-    block_files = set(rtl_files(args.block))
+    block_files = set(rtl_files(block))
     excluded = collections.defaultdict(list)
     for exclusion in exclusions:
         for line in exclusion["lines"]:
@@ -529,7 +630,7 @@ def report(args, notes):
             continue
         if not name.startswith("rtl/") or page not in ("v_line", "v_branch"):
             continue
-        if args.block != "ste" and name not in block_files:
+        if block != "ste" and name not in block_files:
             continue
         # An excluded line leaves the line count, and a branch leaves with the line it starts on
         entry = files[name]
@@ -570,8 +671,8 @@ def report(args, notes):
           f"{totals[2]:5d}/{totals[3]:<5d}{branch_pct:5.1f}%")
 
     # Units of the beamformer: each file once, the cells that several units share apart
-    if args.block == "pwb":
-        units = file_units(args.block)
+    if block == "pwb":
+        units = file_units(block)
         unit_totals = collections.defaultdict(lambda: [0, 0, 0, 0, 0])
         for name, line_hit, line_total, branch_hit, branch_total in rows:
             counts = unit_totals[units.get(name, "not instantiated")]
@@ -584,13 +685,13 @@ def report(args, notes):
             print(f"  {unit:32s} {count:5d} {line_hit:5d}/{line_total:<5d}{percent(line_hit, line_total):5.1f}% "
                   f"{branch_hit:5d}/{branch_total:<5d}{percent(branch_hit, branch_total):5.1f}%")
 
-    silent = [name for name in rtl_files(args.block) if name not in files]
+    silent = [name for name in rtl_files(block) if name not in files]
     for name in silent:
         print(f"coverage: no point in {name} (not elaborated by a test, or instances only)")
     for note in notes:
         print(f"coverage: note, {note}")
 
-    exclusion_source = args.exclusions or "no exclusion list"
+    exclusion_source = exclusion_path or "no exclusion list"
     print(f"coverage: {len(exclusions)} exclusions from {exclusion_source}")
     stale = False
     for exclusion in exclusions:
@@ -602,7 +703,7 @@ def report(args, notes):
             print(f"coverage: FAIL, exclusion {exclusion['file']}:{exclusion['where']} removes no line or branch")
 
     # Uncovered lines and branches, worst files first
-    listing = os.path.join(args.build, "uncovered.txt")
+    listing = os.path.join(work, "uncovered.txt")
     worst = sorted(rows, key=lambda row: min(percent(row[1], row[2]), percent(row[3], row[4])))
     with open(listing, "w") as handle:
         for name, *_ in worst:
@@ -624,9 +725,12 @@ def report(args, notes):
             print(f"    uncovered lines {ranges(lines)[:300]}")
             print(f"    lines with an untaken branch {ranges(arms)[:300]}")
 
-    # Cover points of the test plan, each hit or waived with a reason
+    # Cover points of the test plan, each hit or waived with a reason, and the runs that hit it
     covers.sort()
-    print(f"coverage: {len(covers)} cover points, {len(waivers)} waived in {exclusion_source}")
+    hits = cover_hits(work)
+    hits_listing = os.path.join(work, "cover_hits.txt")
+    print(f"coverage: {len(covers)} cover points, {len(waivers)} waived in {exclusion_source}, "
+          f"the runs that hit each in {hits_listing}")
     missed = []
     hit = 0
     counts = collections.defaultdict(int)
@@ -642,26 +746,29 @@ def report(args, notes):
             state = "MISSED"
             missed.append(label)
         reason = f": {waivers[label]}" if label in waivers else ""
-        print(f"  {state} {os.path.basename(name)}:{line} {label} ({count}){reason}")
-    plan = BLOCKS[args.block]["plan"]
+        runs = hits.get(kind, [])
+        shown = f" by {', '.join(runs[:3])}{f' and {len(runs) - 3} more' if len(runs) > 3 else ''}" if runs else ""
+        print(f"  {state} {os.path.basename(name)}:{line} {label} ({count}){reason}{shown}")
+    with open(hits_listing, "w") as handle:
+        for name, line, kind, count in covers:
+            handle.write(f"{kind or f'line {line}'} ({count}): {' '.join(hits.get(kind, [])) or 'no run'}\n")
+    plan = BLOCKS[block]["plan"]
     if not covers and plan:
         print("coverage: FAIL, no cover point was compiled")
     for label in missed:
         print(f"coverage: FAIL, cover point {label} is missed and not waived")
     absent = []
-    if plan:
-        if not os.path.exists(plan):
-            raise ReportError(f"{plan} is missing")
-        with open(plan) as handle:
+    for path in plan:
+        if not os.path.exists(path):
+            raise ReportError(f"{path} is missing")
+        with open(path) as handle:
             planned = COVER_LABEL.findall(handle.read())
         if not planned:
-            raise ReportError(f"{plan} holds no labelled cover property")
-        absent = [label for label in planned if label not in counts]
-        for label in absent:
-            print(f"coverage: FAIL, cover point {label} of {plan} has no count in the merged data")
-    else:
-        print(f"coverage: note, {BLOCKS[args.block]['top']} has no cover plan yet, so only the cover properties "
-              "its checkers hold are counted")
+            raise ReportError(f"{path} holds no labelled cover property")
+        for label in planned:
+            if label not in counts:
+                absent.append(label)
+                print(f"coverage: FAIL, cover point {label} of {path} has no count in the merged data")
     stale_waivers = [label for label in waivers if label not in counts or counts[label] > 0]
     for label in stale_waivers:
         state = "names no compiled cover point" if label not in counts else "is hit"
@@ -669,28 +776,30 @@ def report(args, notes):
 
     ok = (line_pct >= TARGET and branch_pct >= TARGET and not stale and (bool(covers) or not plan) and not missed
           and not stale_waivers and not absent)
-    print(f"coverage: RTL lines {line_pct:.1f}%, branches {branch_pct:.1f}%, target {TARGET:.0f}%; "
+    print(f"coverage: {block} RTL lines {line_pct:.1f}%, branches {branch_pct:.1f}%, target {TARGET:.0f}%; "
           f"{hit} of {len(covers)} cover points hit, {len(missed)} missed, {len(covers) - hit - len(missed)} waived")
     if line_pct < TARGET or branch_pct < TARGET:
-        print("coverage: FAIL, below target")
-    return ok
+        print(f"coverage: FAIL, {block} below target")
+    return ok, line_pct, branch_pct, hit, len(covers)
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--block", choices=sorted(BLOCKS), default="ste",
-                        help="block to measure: ste, the engine, or pwb, the beamformer")
-    parser.add_argument("--build", default="", help="build folder, by default build/cov or build/pwb-cov")
+    parser.add_argument("--block", choices=sorted(BLOCKS) + ["all"], default="all",
+                        help="block to measure: ste, the engine, pwb, the beamformer, or all, both apart")
+    parser.add_argument("--build", default="build/cov", help="build folder, with a folder for each block")
     parser.add_argument("--jobs", type=int, default=6)
-    parser.add_argument("--model", default="", help="C sources of the DPI model")
-    parser.add_argument("--exclusions", default=None, help="exclusions and waivers, by default the block's own")
+    parser.add_argument("--model", default="", help="C sources of the engine's DPI model")
+    parser.add_argument("--exclusions", default=None,
+                        help="exclusions and waivers of a single block, by default each block's own")
     parser.add_argument("--only", default="", help="comma-separated test names")
-    parser.add_argument("--report-only", action="store_true", help="report on an existing merged.dat")
+    parser.add_argument("--report-only", action="store_true", help="report on the existing merged data")
     parser.add_argument("--log", default="", help="file that also receives everything printed")
     args = parser.parse_args()
-    if args.exclusions is None:
-        args.exclusions = BLOCKS[args.block]["exclusions"]
-    args.build = os.path.abspath(args.build or BLOCKS[args.block]["build"])
+    args.blocks = list(BLOCKS) if args.block == "all" else [args.block]
+    if args.exclusions is not None and len(args.blocks) > 1:
+        parser.error("--exclusions needs --block ste or --block pwb")
+    args.build = os.path.abspath(args.build)
     args.model_sources = args.model.split()
     os.makedirs(args.build, exist_ok=True)
     if args.log:
@@ -701,14 +810,36 @@ def main():
             print(f"coverage: FAIL, {tool} is not installed")
             return 1
     start = time.time()
-    ok, notes = (True, []) if args.report_only else run_all(args)
-    try:
-        reported = report(args, notes)
-    except ReportError as error:
-        print(f"coverage: FAIL, {error}")
-        reported = False
-    print(f"coverage: {'PASS' if ok and reported else 'FAIL'} in {time.time() - start:.0f} s")
-    return 0 if ok and reported else 1
+    if args.report_only:
+        ok, notes, times = True, {block: [] for block in args.blocks}, {}
+    else:
+        ok, notes, times = run_all(args)
+
+    # Report each block, then the figures of both and the time spent
+    results = {}
+    for block in args.blocks:
+        try:
+            results[block] = report(args, block, notes[block])
+        except ReportError as error:
+            print(f"coverage: FAIL, {block}: {error}")
+            results[block] = None
+    print("coverage: summary")
+    for block in args.blocks:
+        result = results[block]
+        if result is None:
+            print(f"  {block}: FAIL, no report")
+            continue
+        passed, line_pct, branch_pct, hit, total = result
+        print(f"  {block}: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, {hit} of {total} cover points hit, "
+              f"{'PASS' if passed else 'FAIL'}")
+    for block, spent in times.items():
+        builds, runs = spent["builds"], spent["runs"]
+        print(f"  {block}: {len(builds)} builds, {sum(builds):.0f} s in all and {max(builds, default=0):.0f} s the "
+              f"longest; {len(runs)} runs, {sum(runs):.0f} s in all and {max(runs, default=0):.0f} s the longest; "
+              f"last one done after {spent['end']:.0f} s")
+    passed = ok and all(result is not None and result[0] for result in results.values())
+    print(f"coverage: {'PASS' if passed else 'FAIL'} in {time.time() - start:.0f} s")
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":

@@ -1373,6 +1373,108 @@
     end
   endtask
 
+  // A tiny job with a fixed layout, so that every copy takes the same cycles
+  task automatic fixed_tiny_job(output pwb_job job);
+    job = small_job();
+    job.rows = 2;
+    job.columns = 1;
+    job.line_stride = 2 * job.samples;
+    job.angle_stride = 128 * job.line_stride;
+    job.out_stride = 2 * job.rows;
+    place(job, 0);
+    job.out_base = job.out_base & ~longint'(15);
+    job.write_descriptor();
+  endtask
+
+  // FLUSH swept across the cycle in which the waiting job starts. The start is
+  // not seen at the ports, so the sweep is timed from the submit of the job
+  // ahead, whose length a first run measures. A FLUSH before the start drops the
+  // waiting job, and one in the start cycle or later keeps it.
+  task automatic test_flush_at_start();
+    pwb_job blocker;
+    bit [31:0] records;
+    longint unsigned delay;
+    longint unsigned start;
+    int kept;
+    int dropped;
+
+    set_stage("time a job from its submit to its interrupt", 200000);
+    reg_write(`ILL_PWB_REG_IRQ_ENABLE, 32'h1 << `ILL_PWB_IRQ_DONE);
+    fixed_tiny_job(blocker);
+    pwb_tb_mem_snapshot();
+    expect_job(blocker);
+    submit_now(blocker);
+    start = cycle;
+    while (!irq) @(posedge aclk);
+    delay = cycle - start;
+    $display("[%0d] a tiny job's interrupt follows its submit by %0d cycles", cycle, delay);
+    pop_record(blocker);
+    reg_write(`ILL_PWB_REG_IRQ_STATUS, 32'hF);
+    check_memory("after the timed job");
+    pwb_tb_job_clear();
+
+    set_stage("FLUSH swept across a job start", 800000);
+    kept = 0;
+    dropped = 0;
+    for (int offset = -6; offset <= 5; offset++) begin
+      pwb_job waiting;
+      fixed_tiny_job(blocker);
+      fixed_tiny_job(waiting);
+      pwb_tb_mem_snapshot();
+      expect_job(blocker);
+      expect_job(waiting);
+      submit_now(blocker);
+      start = cycle;
+      submit_now(waiting);
+      while (longint'(cycle + 2) < longint'(start + delay) + offset) @(posedge aclk);
+      reg_write(`ILL_PWB_REG_CTRL, 32'h1 << `ILL_PWB_CTRL_FLUSH, 1'b1);
+      wait_idle(50000);
+      reg_read(`ILL_PWB_REG_STATUS, records);
+      pop_record(blocker);
+      if (records[11:8] == 2) begin
+        pop_record(waiting);
+        kept++;
+      end else begin
+        check(records[11:8] == 1 && records[7:4] == 0,
+              $sformatf("FLUSH at offset %0d: %s", offset, status_text(records)));
+        check(kept == 0, $sformatf("FLUSH at offset %0d dropped the waiting job after an earlier FLUSH kept it",
+                                   offset));
+        pwb_tb_job_abort(waiting.handle);
+        dropped++;
+      end
+      $display("[%0d] FLUSH at offset %0d %s the waiting job", cycle, offset,
+               (records[11:8] == 2) ? "kept" : "dropped");
+      reg_write(`ILL_PWB_REG_IRQ_STATUS, 32'hF);
+      check_memory($sformatf("after a FLUSH at offset %0d", offset));
+      pwb_tb_job_clear();
+    end
+    $display("[%0d] FLUSH swept across a job start: dropped %0d times, kept %0d times", cycle, dropped, kept);
+    check(kept > 0 && dropped > 0, "the FLUSH sweep did not land on both sides of the job start");
+    if (kept > 0 && dropped > 0) cover_point("flush_both_sides_of_start");
+    reg_write(`ILL_PWB_REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // The tap array moves to the next band's half while the band before still
+  // writes its output through a write data channel that is ready one cycle in ten
+  task automatic test_write_stall_half_swap();
+    pwb_job job;
+    job = small_job();
+    job.columns = 16;
+    job.rows = 1200;
+    job.first_row = 100;
+    job.samples = 2048;
+    job.fnum16 = 8;
+    job.amin = 40;
+    job.spread_angles(2, 20.0);
+    job.steer();
+    u_mem.w_ready_percent = 10;
+    watchdog_scale = 2;
+    run_job(job);
+    check(job.bands >= 2, $sformatf("the job has %0d bands, two or more are needed", job.bands));
+    check(u_mem.w_stall_cycles > 1000, "the write data channel was never held while data waited");
+    cover_point("write_stall_band_change");
+  endtask
+
   // Reference job: the throughput targets under a fixed memory
   task automatic test_reference_job();
     pwb_job job;
@@ -1505,6 +1607,8 @@
       "steering_bounds": test_steering_bounds();
       "reference_job": test_reference_job();
       "row_fit_clipped": test_row_fit_clipped();
+      "flush_at_start": test_flush_at_start();
+      "write_stall_half_swap": test_write_stall_half_swap();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
   endtask

@@ -31,6 +31,9 @@ dv/pwb/checkers/ill_pwb_taps_window_checker.sv
 dv/pwb/checkers/ill_pwb_taps_bind.sv
 dv/pwb/checkers/ill_pwb_chbuf_checker.sv
 dv/pwb/checkers/ill_pwb_chbuf_bind.sv
+dv/pwb/checkers/ill_pwb_cover.sv
+dv/pwb/checkers/ill_pwb_cover_gen.sv
+dv/pwb/checkers/ill_pwb_cover_bind.sv
 dv/pwb/tb/ill_pwb_tb_pkg.sv
 dv/pwb/tb/ill_pwb_tb_axil.sv
 dv/pwb/tb/ill_pwb_tb_mem.sv
