@@ -8,7 +8,7 @@ Testbenches
 
 The top-level testbench (``dv/tb``) drives the register slave, serves the master from an AXI4 memory with random latency, per-channel backpressure, error injection, a long write stall and an optional single in-order queue for reads and writes, and resets the memory with the engine. The scoreboard computes every job's records with the model at submit time and compares every record in memory bit for bit. It also checks that no byte outside the record area changes, that every record is written exactly once and in order, that no byte changes after an error response, that ``|NCC|`` never exceeds 32,768, that sub-sample offsets lie in (-0.5, 0.5], and that the integer peak is the exact maximum over the legal window. A cycle watchdog ends a hung test.
 
-The correlation array and the peak unit also have their own testbenches (``dv/unit/corr``, ``dv/unit/peak``) with reference code written from this specification, and ``dv/unit/common`` checks the FIFO, skid buffer, RAM wrappers and divider. Concurrent assertions in ``dv/checkers`` are bound to every unit and check its handshakes, queues and invariants in every test.
+The correlation array and the peak unit also have their own testbenches (``dv/unit/corr``, ``dv/unit/peak``) with reference code written from this specification, and ``dv/unit/common`` checks the FIFO, skid buffer, RAM wrappers and divider. Concurrent assertions in ``dv/checkers`` are bound to every unit and check its handshakes, queues and invariants in every test. The valid and ready rules come from one shared checker, ``ill_handshake_checker.sv``: valid is held until ready, the payload is stable while valid waits, and where the unit requires it, valid or ready is low in reset. Each unit's checker instantiates it once per handshake under the handshake's name (``u_ar_handshake``, for example), so a failure message names the handshake.
 
 Tests
 -----
@@ -196,11 +196,11 @@ Zero-energy kernels, and kernels whose every lag has C = 0 with E > 0, must take
 Mutants, coverage and proofs
 ----------------------------
 
-``dv/mutants.tsv`` holds thirty deliberate one-line faults, drawn by ``scripts/mutants.py draw`` with ``shuf`` across the units from a fixed list of operators. ``make mutants`` applies each to a copy of the RTL and runs its tests. A fault that builds and is not caught fails the target unless its row carries a waiver with a reason, and at most two rows may.
+``dv/mutants.tsv`` holds thirty deliberate one-line faults, drawn by ``scripts/mutants.py draw`` with ``shuf`` across the units from a fixed list of operators. ``make mutants`` applies each to a copy of the RTL and runs the row's tests in that copy one line of the test list at a time, unit testbenches first and the rest in the order of the row, and it stops at the first test that kills the fault. Any failure of a test that ran counts as a kill, the testbench's cycle watchdog included. A build error, a wall-clock time-out and a run that leaves no simulation log are no kill, and after a time-out the row goes on to its next test. A row that survives runs all of its tests. A fault that is not killed fails the target unless its row carries a waiver with a reason, and at most two rows of each table may. A waiver does not excuse a row whose line is gone, that does not build, that times out or that names a test the lists do not hold. The script prints each test's verdict and time, each row's outcome and time, and the five slowest rows.
 
-A waiver that names an equivalence proof (a ``.eqy`` file in ``dv/formal``) is checked on every run. ``make mutants`` then runs that proof with eqy on the original unit against the mutated copy instead of the test, and the row passes only when eqy proves the two equivalent. A proof that finds a difference, or gives no answer within an hour, fails the target, and the fault must then be killed by a test. Rows m06 and m14 set the reset value of a done flag of the sub-sample divide stage to one. ``ill_ste_subpix_done.eqy`` compares the two sub-sample units as sequential circuits from the reset state, found by simulating one reset cycle. The stage's valid and done flags are left unmatched, so they keep their reset values, and every other register is matched by name. ``abc pdr`` then proves the outputs and the matched registers' next states equal for every input sequence. Each proof took 9 to 15 minutes on a loaded machine. As a check of the flow, the same configuration finds a fault in the stage's valid flag (reset to one) not equivalent in under a minute.
+A waiver that names an equivalence proof (a ``.eqy`` file in ``dv/formal`` or ``dv/pwb/formal``) is checked on every run. ``make mutants`` then runs that proof with eqy on the original unit against the mutated copy instead of the tests, and the row passes only when eqy proves the two equivalent. A proof that finds a difference, or gives no answer within 15 minutes, fails the target, and the fault must then be killed by a test. Rows m06 and m14 set the reset value of a done flag of the sub-sample divide stage to one. ``ill_ste_subpix_done.eqy`` compares the two sub-sample units from the reset state, found by simulating one reset cycle. The stage's valid and done flags are left unmatched, so they keep their reset values and are carried into every partition that reads them. Every other signal is matched by name and proved whole, with the other matched signals as cut points, which gives 173 partitions. eqy's ``sat`` strategy proves each of them by temporal induction over loop-free paths up to a depth of 5, and ``abc pdr`` takes any partition that induction leaves open. Each proof takes about 20 s of CPU time and under two minutes on a loaded machine. The earlier configuration, one partition of the whole unit under ``abc pdr``, took 17 minutes of CPU time and 40 minutes on the same machine. As a check of the flow, the same configuration finds a fault in the stage's valid flag (reset to one) not equivalent in under a minute.
 
-``make coverage`` runs the same tests under Verilator and reports line and branch coverage of the RTL, against 90%, and the cover points of ``dv/checkers/ill_ste_cover.sv``. Every cover point must be hit by some test or waived in ``dv/coverage_exclusions.txt`` by a line ``cover:NAME`` followed by the reason, and none is waived. The target fails for a missed point that is not waived, for a waiver of a point that is hit or does not exist, and for a point of the file with no count in the merged data.
+``make coverage`` runs the same tests under Verilator and reports line and branch coverage of the RTL, against 90%, and the cover points of ``dv/checkers/ill_ste_cover.sv``. The same run measures the beamformer from its own tests and unit testbenches, and each block is merged, reported and judged on its own runs, so the target fails when either block is below 90% of its lines or of its branches (the beamformer's cover points are in doc/pwb_verification.rst). Every testbench is built once for all its tests, the builds and runs of both blocks share ``COV_JOBS`` jobs, and a build that is current in the build folder is not repeated. The report names the runs that hit each cover point. Every cover point must be hit by some test or waived in ``dv/coverage_exclusions.txt`` by a line ``cover:NAME`` followed by the reason, and none is waived. The target fails for a missed point that is not waived, for a waiver of a point that is hit or does not exist, and for a point of the file with no count in the merged data.
 
 Verilator runs each test on the seed of its line, but it draws a different random stream from that seed than the simulator does, because the testbench takes its random numbers from ``$urandom`` and each simulator has its own generator. A coverage run is therefore another random case of the test rather than a rerun, and a known failure need not repeat there. For this reason ``write_error_presented`` (bmode, seed 24) and ``strain_windows`` (bmode, seed 370) were found to fail in the simulator and pass under Verilator. The former test passed without its case whenever no two write bursts were outstanding, which happened only in the Verilator run, and its memory now drives the case instead. The strain result depends on the speckle frames, which the stream sets. With the test as it then stood, two short columns missed 0.1 percentage point in the simulator (0.112 and 0.128), while under Verilator the worst column reached 0.0996. Neither difference was a race or an unknown value, since every record matched the model bit for bit in both simulators. The coverage report notes this when a known failure passes.
 
