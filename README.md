@@ -6,7 +6,7 @@ illadopsis-ste is a speckle-tracking displacement and strain engine for cardiac 
 
 Two builds come from one source: `ill_ste_rf` takes 16-bit signed RF and runs up to three levels, and `ill_ste_bmode` takes 8-bit log-compressed envelope and runs up to two.
 
-The repository also holds the first companion block of the family, the plane-wave receive beamformer `ill_pwb_top` (see [Plane-wave beamformer](#plane-wave-beamformer)). It is usable alone and shares only the family cells (`ill_fifo`, `ill_skid`, `ill_ram_sp`, `ill_ram_1r1w`, `ill_dma_rd`, `ill_dma_realign`) with the engine. It is not released: its proofs, layout and sign-off have not been run, and its coverage (`make coverage-pwb`) is not yet part of CI.
+The repository also holds the first companion block of the family, the plane-wave receive beamformer `ill_pwb_top` (see [Plane-wave beamformer](#plane-wave-beamformer)). It is usable alone and shares only the family cells (`ill_fifo`, `ill_skid`, `ill_ram_sp`, `ill_ram_1r1w`, `ill_dma_rd`, `ill_dma_realign`) with the engine. Its coverage, cover points and proofs run in CI beside the engine's. It is not released: its layout and the sign-off of its netlists have not been run.
 
 ## Block diagram
 
@@ -101,16 +101,30 @@ make lint test elab mutants coverage formal
 | `make lint` | Verilator `-Wall` and slang on both builds and on the beamformer |
 | `make test` | The unit testbenches, every top-level test of `dv/tb/tests.list` and `dv/pwb/tb/tests.list` against the C models, the engine model's accuracy and tracking measurement with the double-path cross-check, and the beamformer model's accuracy and point targets with its numpy cross-check. Every target figure is checked, and a miss fails the target unless it is listed in `dv/tb/known_targets.list` |
 | `make elab` | Elaboration of both builds and of the beamformer with no latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | The deliberate one-line faults of `dv/mutants.tsv` (engine) and `dv/pwb/mutants.tsv` (beamformer), each applied to a copy of the RTL and run against its tests, or proved equivalent with eqy |
-| `make coverage` | Line and branch coverage of the engine's RTL under Verilator, with the cover points, failing on a cover point that is missed and not waived |
-| `make coverage-pwb` | Line and branch coverage of the beamformer's RTL under Verilator. It is not part of CI yet |
-| `make formal` | SymbiYosys proofs of the engine's FIFO, job queue, job start, read requests, DMA abort, tile buffer ownership and record order. The beamformer has no proof yet |
+| `make mutants` | The deliberate one-line faults of `dv/mutants.tsv` (engine) and `dv/pwb/mutants.tsv` (beamformer), each applied to a copy of the RTL and run against its tests one at a time until one kills it, or proved equivalent with eqy |
+| `make coverage` | Line and branch coverage of the engine's and the beamformer's RTL under Verilator, with each block's cover points, failing below 90% of lines or of branches for either block and on a cover point that is missed and not waived |
+| `make formal` | SymbiYosys proofs of the engine's FIFO, job queue, job start, read requests, DMA abort, tile buffer ownership and record order, and of the beamformer's job queue with its completion records, DMA abort, channel buffer ownership and compounder angle order. It then runs `make formal-rx`, an exhaustive Verilator run of the beamformer's receive generator and its integer square root over every legal row and offset |
 | `make synth` | Synthesis of both builds and of the beamformer at the ASAP7 slow corner at 360 MHz, with a timing and area summary |
 | `make pnr` | Synthesis, then place and route of both builds on ASAP7 at 360 MHz with the stock OpenROAD flow scripts, keeping the units and the peak unit's parts as modules, and the layout figures. It runs outside CI |
 | `make signoff` | After `make pnr`: equivalence of each synthesized and each routed netlist with its RTL, one job for each unit and for each part of the peak unit, and the smoke test on each routed and each synthesized netlist started from unknown values. It prints a table of every proof job with its verdict, cells and time, and fails on any job that is not equal |
 | `make equiv-faults` | Deliberate faults in copies of the synthesized rf netlist, each of which its proof job must find unequal |
 
 The team's own tools (simulator, synthesis, place and route, equivalence) are named only in [tools/](tools/README.rst), which gives their versions and which step each runs. The C models need a C11 compiler, and the cross-checks need Python with numpy and scipy, which `.ci/run` installs into a virtual environment under `build/` and `make test` then uses.
+
+### CI time
+
+`.ci/run` prints the time of each target. Two runs of the CI targets on a clean clone with an empty home folder were timed on the same eight-core machine while other work ran beside them. The first ran on the commit before the beamformer's coverage and proofs joined CI and before the runners were changed, limited to two cores (`taskset -c 0,1`, so `make` ran two jobs), with the targets called one by one as `.ci/run` now calls them. The second was `.ci/run` itself on the commit that added them, on all eight cores. The whole run has not been timed on two cores since the beamformer's coverage and proofs joined it (known issue 16).
+
+| Target | Two cores, before | Eight cores, after |
+|---|---|---|
+| Python packages | 24 s | 25 s |
+| `make lint` | 40 s | 42 s |
+| `make test` | 2,131 s | 1,127 s |
+| `make elab` | 3 s | 5 s |
+| `make mutants` | 2,177 s | 225 s |
+| `make coverage` | 2,422 s (engine only) | 1,895 s |
+| `make formal` | 245 s (engine only) | 923 s |
+| Whole run | 7,043 s | 4,242 s |
 
 ## Measured results
 
@@ -142,7 +156,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Mutants caught | all, at most two waived | 28 of 30 killed by their tests, 2 proved equivalent with eqy (m06 and m14), 0 not killed | | `make mutants` |
 | RTL line and branch coverage, both builds together | 90% | 99.8% of lines, 99.4% of branches, no exclusions | | `make coverage` |
 | Cover points hit | all | 20 of 20 | | `make coverage` |
-| Formal proofs | | 22 tasks pass: FIFO, job queue, job start, read requests, DMA abort and tile ownership unbounded, record order bounded to 22 and 15 cycles, and the RAM-backed FIFO at depth 64 bounded to 12 cycles | | `make formal` |
+| Formal proofs | | 22 tasks of the engine pass: FIFO, job queue, job start, read requests, DMA abort and tile ownership unbounded, record order bounded to 22 and 15 cycles, and the RAM-backed FIFO at depth 64 bounded to 12 cycles | | `make formal` |
 
 The throughput figures come from a memory that answers reads after 40 cycles and write responses 20 cycles after the last beat, at one beat per cycle with no backpressure. The bmode jobs use a mean window of 64 samples. Every record of every test matches the model bit for bit. In the model check, the double path uses the same geometry and integer peak search as the fixed-point path, with NCC and fits in double precision. Accuracy and tracking targets are judged on an inset grid on which every kernel's true match lies inside the frame, and the full-grid figures are printed beside them (doc/verification.rst, Targets).
 
@@ -160,10 +174,14 @@ The throughput figures come from a memory that answers reads after 40 cycles and
 | Error RMS below the output RMS on speckle: 1 angle and 5 angles, 4 and 8 samples per period | at least 40 dB | 48.4 and 57.6 dB (1 angle), 47.2 and 54.1 dB (5 angles) | `make test` (model check) |
 | Point targets, 12 unsteered and 12 at 8 degrees: peak pixel and amplitude against the double path | same pixel, within 0.1 dB | 24 of 24 at the same pixel, at most 0.014 dB | `make test` (model check) |
 | Double path against an independent numpy delay-and-sum, 2 angles, q = 2, 40 by 600 pixels | agree | PASS (also the fixed path bit for bit, the band plan and the receive rounding) | `make test` (`scripts/pwb_crosscheck.py`) |
-| Worst setup slack at 2.78 ns, slow corner, before layout | 0 or more | +21.7 ps (sequencer's lane-1 segment address), 0 failing endpoints | `make synth` (`synth-pwb`) |
+| Worst setup slack at 2.78 ns, slow corner, before layout | 0 or more | +21.7 ps (sequencer's lane-1 segment address), 0 failing endpoints | `make synth` (`synth-pwb`), measured again after the planner's receive term and the generators' step bases moved into modules of their own |
 | Cells and area after synthesis | | 1,311,578 cells, 354,731 um2 (tap array 811,364 cells and 116,754 um2, delay generator 435,103 cells and 59,003 um2; 32 channel-buffer and 24 accumulator macros and 6 register files) | `make synth` (`synth-pwb`) |
-| Top-level tests and unit testbenches | all pass | 40 of 40 top-level runs and 7 of 7 unit testbench runs (delay generator, tap array, compounder) pass, none listed as known | `make test` |
-| Mutants caught | all, at most two waived | 28 of 30 killed by their tests, b23 proved equivalent with eqy, b19 waived with its reason (the reset value of the channel buffer's read-half select, which every read loads before use) | `make mutants` |
+| Top-level tests and unit testbenches | all pass | 43 of 43 top-level runs and 7 of 7 unit testbench runs (delay generator, tap array, compounder) pass, none listed as known | `make test` |
+| Mutants caught | all, at most two waived | 28 of 30 killed by their tests, b23 proved equivalent with eqy, b19 waived with its reason (the reset value of the channel buffer's read-half select, which every read loads before use; an eqy proof with the sample windows in scope needs about 45 minutes, three times the proof limit) | `make mutants` |
+| RTL line and branch coverage | 90% | 99.4% of lines, 100% of branches, no exclusions | `make coverage` |
+| Cover points hit | all | 43 of 43 | `make coverage` |
+| Formal proofs | | 8 tasks pass: job queue with its completion records (k-induction, 4 s), DMA abort (abc pdr, 647 s against the runner's limit of 1,200 s), channel buffer ownership (abc pdr, 45 s) and compounder angle order (k-induction at depth 3, 106 s), all unbounded, each with a cover task that reaches its scenario | `make formal` |
+| Receive generator and square root against exact integer arithmetic, every row 0 to 8,191 and every offset of 0 to 8,192 sixteenths | no mismatch | 67,117,056 points, 0 mismatches | `make formal` (`formal-rx`) |
 
 ## Known issues
 
@@ -181,6 +199,9 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 10. The routed rf netlist is not fully proved equal to its RTL. Synthesis and layout keep the nine units of `ill_ste_top` and the peak unit's parts (tree, four operand stages, six comparators, running best, exact path, ring, neighbour and NCC stages, reciprocal square root) as modules, and each netlist is proved in 26 jobs, one for each unit with the other units as black boxes and one for each part (`make signoff`). Every job of both synthesized netlists and of the routed bmode netlist is equal, and 25 of the 26 jobs of the routed rf netlist. The job of rf's exact path (46,902 cells) is refused: after placement a timing repair (clock tree or global routing) removed the buffer that drives its output `accept`, which the peak unit does not read, and the equivalence checker refuses to compare an undriven output. The exact path of the rf layout is therefore unproved, although the wiring at its pins is compared in the peak unit's job. Holding the buffers on module-port nets through the whole flow, not only through global placement, should keep that driver, but no layout was made with that change. This was the second attempt. The first kept the carry-save reductions as modules too, and its layouts stopped in global routing on congestion at the exact path's difference reduction, whose ports carry 10,950 bits. In the second, keeping every buffer of synthesis left a 1.6 ns inverter chain in placement, and releasing the port buffers before global placement let it cut 45 port bits in rf and 19 in bmode, so 10 and 9 jobs were refused, before the buffers were held through it. In the jobs whose RTL leaves values unknown (default branches, and the exact path's unknown picks), those values may take any value, and the table marks these jobs. A claim for the whole netlist rests on combining the jobs, which the tool does not do.
 11. The gate-level check runs the smoke test only, on the routed and the synthesized netlists, with a stand-in for the peak unit's checker.
 12. The saturations of the record's displacements (`sat(u * D, 20)` and `sat(v, 14)`) cannot act on a legal job. The largest displacements reach about 398,000 and 6,800 in 1/256 units against limits of 524,287 and 8,191, so no test exercises those saturators.
-13. The beamformer is not released. Its formal proofs, layout, routed-netlist equivalence and gate-level simulation have not been run. Its testbench now runs under Verilator: `make coverage-pwb` ran the 41 top-level tests of `dv/pwb/tb/tests.list` and the 7 runs of its unit testbenches, all of which passed, and measured 99.4% of its RTL lines (1,850 of 1,862) and 100% of its branches (778 of 778). Every unit is at 100% but the tap array (96.4% of lines) and the square root that the delay generator and the planner share (88.7% of lines); the 12 lines left are the bodies of the constant functions that size the adder tree and the square root, which run at elaboration only. These figures are not part of `make coverage` or CI yet, and the beamformer has no cover properties of its own.
+13. The beamformer is not released. Its layout, the equivalence of its synthesized and routed netlists and its gate-level simulation have not been run.
 14. The beamformer's largest column count is 255, not 256: with q = 2 the 256th column would lie half a pitch past the last element, and with q = 1 far beyond it, so the `COLUMNS` rule refuses it.
 15. Synthesis meets the beamformer's clock by +21.7 ps (the sequencer's lane-1 segment address adder) but estimates only +8.0 ps after layout, on the delay generator's step loop, which feeds back every row (`make synth-pwb`). Its layout may need that loop restructured.
+16. The whole of `.ci/run` has not been measured on two cores since the beamformer's coverage and proofs joined it, and from its stage times it would take well over the 90 minutes aimed at. Before this release's changes it took 7,043 s on two cores with the engine's coverage and proofs only (see [CI time](#ci-time)). Since then, a mutant row stops at the first test that kills it, so `make mutants` took 813 s on two cores where it took 2,177 s, and the test runner builds each testbench's C sources once, which saves about 5% of the test target's processor time. Coverage is now the largest stage. Under Verilator the beamformer's top-level testbench took 1,056 s to build on two jobs and its delay generator testbench 776 s on one, beside the engine's coverage, which took 2,422 s on two cores by itself.
+17. The beamformer's proofs are unbounded, but each has a limited scope. The compounder's proof cuts the accumulator to 8 words a lane and holds the number of passes in a band and the lane-1 columns fixed within one run. The channel buffer's proof leaves the tap array's tracks, windows, taps and trees and its bank pointers free and models the DMA and the delay generator by their interface rules. The queue's proof assumes that the sequencer takes a job whenever none runs, as it does in the block, because the queue keeps a job that is offered but not yet taken across a FLUSH and the interface document does not state that case. Simulation checks the same rules in every test.
+18. One deliberate fault of the DMA abort rule was found by neither its proof nor a test: a copy of the RTL in which RREADY after an error response waits for buffer room. The proof on that copy found no counterexample to 19 cycles and was undecided after 15 minutes, and the read error tests passed. The fault may not be reachable, but the abort proof is not shown to catch it.
