@@ -202,6 +202,6 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 13. The beamformer is not released. Its layout, the equivalence of its synthesized and routed netlists and its gate-level simulation have not been run.
 14. The beamformer's largest column count is 255, not 256: with q = 2 the 256th column would lie half a pitch past the last element, and with q = 1 far beyond it, so the `COLUMNS` rule refuses it.
 15. Synthesis meets the beamformer's clock by +21.7 ps (the sequencer's lane-1 segment address adder) but estimates only +8.0 ps after layout, on the delay generator's step loop, which feeds back every row (`make synth-pwb`). Its layout may need that loop restructured.
-16. The whole of `.ci/run` has not been measured on two cores since the beamformer's coverage and proofs joined it, and from its stage times it would take well over the 90 minutes aimed at. Before this release's changes it took 7,043 s on two cores with the engine's coverage and proofs only (see [CI time](#ci-time)). Since then, a mutant row stops at the first test that kills it, so `make mutants` took 813 s on two cores where it took 2,177 s, and the test runner builds each testbench's C sources once, which saves about 5% of the test target's processor time. Coverage is now the largest stage. Under Verilator the beamformer's top-level testbench took 1,056 s to build on two jobs and its delay generator testbench 776 s on one, beside the engine's coverage, which took 2,422 s on two cores by itself.
+16. The whole of `.ci/run` has not been measured on two cores since the beamformer's coverage and proofs joined it, and from its stage times it would take well over the 90 minutes aimed at. Before these changes it took 7,043 s on two cores with the engine's coverage and proofs only (see [CI time](#ci-time)). Since then, a mutant row stops at the first test that kills it, so `make mutants` took 813 s on two cores where it took 2,177 s, and the test runner builds each testbench's C sources once, which saves about 5% of the test target's processor time. Coverage is now the largest stage. Under Verilator the beamformer's top-level testbench took 1,056 s to build on two jobs and its delay generator testbench 776 s on one, beside the engine's coverage, which took 2,422 s on two cores by itself.
 17. The beamformer's proofs are unbounded, but each has a limited scope. The compounder's proof cuts the accumulator to 8 words a lane and holds the number of passes in a band and the lane-1 columns fixed within one run. The channel buffer's proof leaves the tap array's tracks, windows, taps and trees and its bank pointers free and models the DMA and the delay generator by their interface rules. The queue's proof assumes that the sequencer takes a job whenever none runs, as it does in the block, because the queue keeps a job that is offered but not yet taken across a FLUSH and the interface document does not state that case. Simulation checks the same rules in every test.
 18. One deliberate fault of the DMA abort rule was found by neither its proof nor a test: a copy of the RTL in which RREADY after an error response waits for buffer room. The proof on that copy found no counterexample to 19 cycles and was undecided after 15 minutes, and the read error tests passed. The fault may not be reachable, but the abort proof is not shown to catch it.
