@@ -158,7 +158,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Cover points hit | all | 20 of 20 | | `make coverage` |
 | Formal proofs | | 22 tasks of the engine pass: FIFO, job queue, job start, read requests, DMA abort and tile ownership unbounded, record order bounded to 22 and 15 cycles, and the RAM-backed FIFO at depth 64 bounded to 12 cycles | | `make formal` |
 
-The throughput figures come from a memory that answers reads after 40 cycles and write responses 20 cycles after the last beat, at one beat per cycle with no backpressure. The bmode jobs use a mean window of 64 samples. Every record of every test matches the model bit for bit. In the model check, the double path uses the same geometry and integer peak search as the fixed-point path, with NCC and fits in double precision. Accuracy and tracking targets are judged on an inset grid on which every kernel's true match lies inside the frame, and the full-grid figures are printed beside them (doc/verification.rst, Targets).
+The throughput figures come from a memory that answers reads after 40 cycles and write responses 20 cycles after the last beat, at one beat per cycle with no backpressure. The bmode jobs use a mean window of 64 samples. Every record of every test matches the model bit for bit. In the model check, the double path uses the same geometry and integer peak search as the fixed-point path, with NCC and fits in double precision. Accuracy and tracking targets are judged on an inset grid on which every kernel's true match lies inside the frame, and the full-grid figures are printed beside them (doc/verification.rst, Targets). The accuracy, tracking and mean strain figures are measured on frames of 128 lines by 2,048 samples from the model's speckle generator: 0.5 scatterers per sample and line with Gaussian amplitudes, a carrier of 0.05 cycles per sample (20 samples a period) under a Gaussian envelope of sigma 10 samples, a lateral beam of Gaussian sigma 1 line, and white noise 20 dB below the RMS of frame A's echo. The rf frames hold that signal as 16-bit samples. The bmode frames hold the magnitude of the complex echo of the same scatterers, whose real part is the rf echo, log-compressed over 50 dB into bytes. No other pulse, beam or density was measured, and no rf sampled more coarsely (4 or 8 samples a period, for example). A level at decimation D keeps input content below about 1/(2D) cycles per sample (doc/specification.rst, Decimation), so such rf needs levels whose decimation keeps its band.
 
 The array is synthesized and laid out at full size (16 lanes of 16 multipliers) with the real macros: 12 fakeram7_256x256 tile buffers, 8 fakeram7_2048x39 field RAMs (4 in bmode) and 10 register files. Place and route runs at full size from the same config and SDC, so no layout at a reduced multiplier count exists. Two hooks of the layout config move each macro sideways by at most 24 nm, so that the pin column of every register file lies halfway between two M5 tracks, and keep M5 off the strip just inside each pin edge. Without them the router left 304 violations in rf and 849 in bmode at the pins of the peak unit's register files. The hold repair inserts about 21,000 buffers in rf and 23,000 in bmode, mostly on the reset and the inputs, and the macros' timing libraries have one view for both corners. Synthesis keeps each unit with the ports of its RTL, so the synthesized netlist can be proved unit by unit.
 
