@@ -262,7 +262,7 @@ Completion and errors
 
 A job completes when its last record's write response has been received. ``COMPLETION`` then takes its tag with outcome 1 and zero error fields, ``DONE_COUNT`` increments and the done cause is set. When the queue is empty after a completion, done or aborted, the idle cause is set too. ``ERR_ADDR`` changes only on an abort.
 
-Any read or write response other than OKAY aborts the job. From that cycle the master issues no new read or write burst. A request or write beat whose valid is already asserted stays unchanged until it is accepted and counts as issued before the error. Every write beat still owed for a burst whose address was issued before the error and that was not yet presented is sent with ``wstrb`` zero, so no byte of memory changes after the error. Every outstanding read beat and write response is accepted. When the master has nothing outstanding, ``COMPLETION`` takes the tag with outcome 2, the response and direction of the first error, ``ERR_ADDR`` takes the address of the burst that carried it, the abort cause is set and the queue halts. Records written before the error stay in memory, and the aborted job's remaining records are never written. The master takes at most one read beat and one write response in a cycle, so two errors can arrive in one cycle only as a read error and a write error. When they do, the read error is the one reported, so ``COMPLETION`` shows its response and the read direction and ``ERR_ADDR`` the address of its read burst. Errors after the first are accepted and not reported.
+Any read or write response other than OKAY aborts the job. From that cycle the master issues no new read or write burst. A request or write beat whose valid is already asserted stays unchanged until it is accepted and counts as issued before the error. Every write beat still owed for a burst whose address was issued before the error and that was not yet presented is sent with ``wstrb`` zero, so no byte of memory changes after the error. Every outstanding read beat and write response is accepted. When the master has nothing outstanding, ``COMPLETION`` takes the tag with outcome 2, the response and direction of the first error, ``ERR_ADDR`` takes the address of the burst that carried it, ``DONE_COUNT`` increments, the abort cause is set (the done cause is not) and the queue halts. Records written before the error stay in memory, and the aborted job's remaining records are never written. The master takes at most one read beat and one write response in a cycle, so two errors can arrive in one cycle only as a read error and a write error. When they do, the read error is the one reported, so ``COMPLETION`` shows its response and the read direction and ``ERR_ADDR`` the address of its read burst. Errors after the first are accepted and not reported.
 
 While halted, the queued jobs stay and no job starts. Submits are still checked and queued. Writing ``RESUME`` clears the halt and the next queued job starts. Writing ``FLUSH`` discards every queued job that is not running. Discarded jobs produce no completion. ``RESUME`` and ``FLUSH`` written together flush first. Writing either while not halted is harmless, and ``FLUSH`` then drops the waiting jobs behind the running one. A job that starts in the cycle of a ``FLUSH`` counts as running and is kept. An abort and a ``RESUME`` in the same cycle leave the queue halted.
 
@@ -275,6 +275,8 @@ Records
 -------
 
 Record k is written at the result base plus 8 k, where k = ix nz + iz for the kernel in grid column ix and depth row iz, so records follow depth first within a column. Exactly one record is written per kernel.
+
+The record area must not overlap either frame of its own job. The frames are read while records are written, so an overlap gives undefined records. No entry rule checks it.
 
 .. list-table::
    :header-rows: 1
