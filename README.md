@@ -144,14 +144,16 @@ Each figure names the make target that measured it. Targets are the requirements
 | Mean strain error | at most 0.1 percentage point | 0.0002 to 0.0042 on the engine, 0.0000 in the model check | up to 0.036 on the engine, 0.0045 in the model check | `make test` (`tracking_rtl`, model check) |
 | Mean strain error, bmode kernels sized to the speckle | at most 0.1 percentage point | | up to 0.031 on the engine, 0.0042 in the model check | `make test` (`tracking_rtl_sized`, model check) |
 | Peak unit on near ties, cycles per lag | the specification's worst case, 3.1 on full groups | 2.97 on full groups, 17.6 with one lag a row (peak unit span), 0.25 with no near tie | 2.18 on 8-line rows, 15.0 with one lag a row (peak unit span), 0.25 with no near tie | `make test` (`near_ties`) |
-| Worst setup slack at 2.78 ns, slow corner, before layout | 0 or more | +10.8 ps (correlation array lane products), 0 failing endpoints | +36.5 ps (correlation array lane products), 0 failing endpoints | `make synth` |
-| Cells and area after synthesis, units and the peak unit's parts kept as modules | | 538,231 cells, 137,640 um2 (peak unit 180,115 cells, 26,752 um2) | 554,936 cells, 126,803 um2 (peak unit 180,014 cells, 26,745 um2) | `make synth` |
+| Worst setup slack at 2.78 ns, slow corner, before layout, with the 60 ps setup uncertainty | 0 or more | -56.5 ps (correlation array energy lane sums), 21 failing endpoints (MISS) | +24.8 ps (correlation array lane products), 0 failing endpoints | `make synth` |
+| Cells and area after synthesis, units and the peak unit's parts kept as modules | | 539,989 cells, 137,743 um2 (peak unit 180,247 cells, 26,750 um2) | 557,341 cells, 127,013 um2 (peak unit 180,405 cells, 26,776 um2) | `make synth` |
 | Layout at 2.78 ns, WC and BC corners, full size: router DRC violations and unrouted nets | 0 | 0 and 0 | 0 and 0 | `make pnr` |
-| Layout: worst setup and hold slack, WC corner | 0 or more | +188.7 ps and +40.3 ps | +190.3 ps and +42.9 ps | `make pnr` |
-| Layout: worst setup and hold slack, BC corner | 0 or more | +1261.1 ps and +4.9 ps | +1248.2 ps and +15.2 ps | `make pnr` |
-| Layout: area, utilization and cells after routing | | 142,434 um2, 51%, 581,555 cells and 30 macros | 132,019 um2, 52%, 605,545 cells and 26 macros | `make pnr` |
-| Synthesized netlist equal to its RTL, unit by unit and part by part | proved | 26 of 26 jobs equal (9 units and 17 parts of the peak unit, the largest the correlation array, 240,837 cells, in 1,372 s) | 26 of 26 jobs equal (the correlation array, 243,775 cells, in 781 s) | `make signoff` (`equiv-units-rf`, `equiv-units-bmode`) |
-| Routed netlist equal to its RTL, unit by unit and part by part | proved | 25 of 26 jobs equal (the correlation array, 255,890 cells, in 436 s), the exact path's job refused on its output `accept`, which layout left undriven (MISS) | 26 of 26 jobs equal (the correlation array, 255,672 cells, in 522 s) | `make signoff` (`equiv-rf`, `equiv-bmode`) |
+| Layout: worst setup and hold slack, WC corner | 0 or more | +264.8 ps and +13.3 ps | +424.8 ps and +17.9 ps | `make pnr` |
+| Layout: worst setup and hold slack, BC corner | 0 or more | +1341.6 ps and +6.7 ps | +1402.2 ps and +5.9 ps | `make pnr` |
+| Layout: area, utilization and cells after routing | | 142,189 um2, 51%, 579,028 cells and 30 macros | 130,715 um2, 51%, 591,046 cells and 26 macros | `make pnr` |
+| Layout: hold buffers in the routed netlist | | 7,475 | 8,147 | `make pnr` |
+| Layout: clock latency at the ports' reference register, WC and BC corners | | 572 to 599 ps and 332 to 347 ps | 522 to 547 ps and 315 to 330 ps | `make pnr` (the timer on its routed results) |
+| Synthesized netlist equal to its RTL, unit by unit and part by part | proved | 26 of 26 jobs equal (9 units and 17 parts of the peak unit, the largest the correlation array, 242,305 cells, in 468 s) | 26 of 26 jobs equal (the correlation array, 245,668 cells, in 298 s) | `make signoff` (`equiv-units-rf`, `equiv-units-bmode`) |
+| Routed netlist equal to its RTL, unit by unit and part by part | proved | 26 of 26 jobs equal (the correlation array, 259,090 cells, in 327 s) | 26 of 26 jobs equal (the correlation array, 257,014 cells, in 1,413 s) | `make signoff` (`equiv-rf`, `equiv-bmode`) |
 | Routed and synthesized netlists, smoke test from unknown values | passes, control outputs known after reset | PASS on both, outputs known on all 3,026 cycles after reset | PASS on both, outputs known on all 3,164 cycles after reset | `make signoff` (`gate-rf`, `gate-bmode`, `gate-synth-rf`, `gate-synth-bmode`) |
 | Mutants caught | all, at most two waived | 28 of 30 killed by their tests, 2 proved equivalent with eqy (m06 and m14), 0 not killed | | `make mutants` |
 | RTL line and branch coverage, both builds together | 90% | 99.8% of lines, 99.4% of branches, no exclusions | | `make coverage` |
@@ -160,7 +162,9 @@ Each figure names the make target that measured it. Targets are the requirements
 
 The throughput figures come from a memory that answers reads after 40 cycles and write responses 20 cycles after the last beat, at one beat per cycle with no backpressure. The bmode jobs use a mean window of 64 samples. Every record of every test matches the model bit for bit. In the model check, the double path uses the same geometry and integer peak search as the fixed-point path, with NCC and fits in double precision. Accuracy and tracking targets are judged on an inset grid on which every kernel's true match lies inside the frame, and the full-grid figures are printed beside them (doc/verification.rst, Targets). The accuracy, tracking and mean strain figures are measured on frames of 128 lines by 2,048 samples from the model's speckle generator: 0.5 scatterers per sample and line with Gaussian amplitudes, a carrier of 0.05 cycles per sample (20 samples a period) under a Gaussian envelope of sigma 10 samples, a lateral beam of Gaussian sigma 1 line, and white noise 20 dB below the RMS of frame A's echo. The rf frames hold that signal as 16-bit samples. The bmode frames hold the magnitude of the complex echo of the same scatterers, whose real part is the rf echo, log-compressed over 50 dB into bytes. No other pulse, beam or density was measured, and no rf sampled more coarsely (4 or 8 samples a period, for example). A level at decimation D keeps input content below about 1/(2D) cycles per sample (doc/specification.rst, Decimation), so such rf needs levels whose decimation keeps its band.
 
-The array is synthesized and laid out at full size (16 lanes of 16 multipliers) with the real macros: 12 fakeram7_256x256 tile buffers, 8 fakeram7_2048x39 field RAMs (4 in bmode) and 10 register files. Place and route runs at full size from the same config and SDC, so no layout at a reduced multiplier count exists. Two hooks of the layout config move each macro sideways by at most 24 nm, so that the pin column of every register file lies halfway between two M5 tracks, and keep M5 off the strip just inside each pin edge. Without them the router left 304 violations in rf and 849 in bmode at the pins of the peak unit's register files. The hold repair inserts about 21,000 buffers in rf and 23,000 in bmode, mostly on the reset and the inputs, and the macros' timing libraries have one view for both corners. Synthesis keeps each unit with the ports of its RTL, so the synthesized netlist can be proved unit by unit.
+The array is synthesized and laid out at full size (16 lanes of 16 multipliers) with the real macros: 12 fakeram7_256x256 tile buffers, 8 fakeram7_2048x39 field RAMs (4 in bmode) and 10 register files. Place and route runs at full size from the same config and SDC, so no layout at a reduced multiplier count exists. Two hooks of the layout config move each macro sideways by at most 24 nm, so that the pin column of every register file lies halfway between two M5 tracks, and keep M5 off the strip just inside each pin edge. Without them the router left 304 violations in rf and 849 in bmode at the pins of the peak unit's register files. The hold repair inserts 7,475 buffers in rf and 8,147 in bmode, nearly all inside the units (236 and 253 in the top level), and the macros' timing libraries have one view for both corners. Synthesis keeps each unit with the ports of its RTL, so the synthesized netlist can be proved unit by unit.
+
+Synthesis and layout are timed with the same margins and port loads (`syn/ill_ste.sdc` and `syn/ill_ste_pnr.sdc`): a setup uncertainty of 60 ps, a hold uncertainty of 20 ps, a BUFx2 driving every input and 4 fF on every output. Every port has a budget of 500 ps at most, and at least 30 ps on an input and -25 ps on an output. The registers that drive and capture the ports hang on the engine's clock tree, so in layout the budgets count from the clock at the register slave's `ar_ready` register, which the tree reaches 572 to 599 ps after the `aclk` pin at WC in rf (the row above gives both corners and builds). Before the tree is built, and in synthesis, they count from the ideal edge at the registers. Every slack above includes these margins.
 
 ### Beamformer
 
@@ -192,11 +196,11 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 3. `strain_windows` on the bmode build (seed 370, listed as known) fails in 11 of its 15 jobs with a zeroed band, worst 1.36 points at W 31. The mean window spreads each zero band of frame A into the kernels beside it, which are then no longer near zero energy, pass the NCC mask and carry displacement errors of about 25 samples. Jobs without a band stay within 0.06 points, and every record matches the model.
 4. Peak unit speed on near ties: a near tie holds the search for 8 cycles, so data on which nearly every comparison is a near tie runs at up to 3.1 cycles per lag on rows of full groups and up to 18 cycles per lag with one lag a row, against 0.25 with no near tie. In `near_ties` the one-lag-a-row rf job measures 17.6 cycles per lag over the peak unit's span and 18.16 by `JOB_CYCLES`, which also counts the first fill and the record writes. Rows of a single group stall for about 10 cycles each on the decision latency. Results stay exact.
 5. bmode mean window of 256 samples: each fetched line spends 32 cycles in the mean stage before its first output, so at D = 1 the fills no longer hide behind compute (the bmode reference job at M = 256 took 791,693 cycles and 95.4% busy in a run before the last change to the mean stage). A fill also waits for the mean stage to be idle. The mean stage's 2,048-bit delay line is built from flip-flops.
-6. Timing margins before layout are small: +10.8 ps in rf and +36.5 ps in bmode, both on the correlation array's lane products (`make synth`). After layout the worst setup slack at the WC corner is +188.7 ps and +190.3 ps, and the worst hold slack at the BC corner in rf is +4.9 ps (`make pnr`).
+6. Synthesis misses the clock in rf by 56.5 ps at 21 endpoints, on the correlation array's energy lane sums, once the 60 ps setup uncertainty is charged, and meets it by +24.8 ps in bmode (`make synth`). Its timing before layout takes the clock as ideal and estimates wires by fan-out, and the layouts meet setup at the WC corner by +264.8 ps and +424.8 ps. After layout the worst hold slack at the BC corner is +6.7 ps in rf and +5.9 ps in bmode beyond the 20 ps hold uncertainty (`make pnr`).
 7. The record-order proofs are bounded (22 cycles for the strain estimator and 15 for the record writer, columns of up to 3 kernels), the RAM-backed FIFO with the real wrapper at a depth of 64 is proved for 12 cycles (unbounded at depths 4 and 8 with a model of the wrapper), the progress proof covers only the start of a job, and the tile ownership proof models the kernel descriptor stage and the pyramid writer by their rules. Simulation checks the same properties in every test.
 8. The simulator and Verilator draw different random streams from one seed, so a seed does not reproduce the same case in both. `accuracy_rtl` draws the frames of its second and third cases after the first job completes, so its data changes when the engine's cycle counts change.
 9. The DMA read splitter wraps above 16,384 bytes per line, the specification's limit, which the sequencer never exceeds.
-10. The routed rf netlist is not fully proved equal to its RTL. Synthesis and layout keep the nine units of `ill_ste_top` and the peak unit's parts (tree, four operand stages, six comparators, running best, exact path, ring, neighbour and NCC stages, reciprocal square root) as modules, and each netlist is proved in 26 jobs, one for each unit with the other units as black boxes and one for each part (`make signoff`). Every job of both synthesized netlists and of the routed bmode netlist is equal, and 25 of the 26 jobs of the routed rf netlist. The job of rf's exact path (46,902 cells) is refused: after placement a timing repair (clock tree or global routing) removed the buffer that drives its output `accept`, which the peak unit does not read, and the equivalence checker refuses to compare an undriven output. The exact path of the rf layout is therefore unproved, although the wiring at its pins is compared in the peak unit's job. Holding the buffers on module-port nets through the whole flow, not only through global placement, should keep that driver, but no layout was made with that change. This was the second attempt. The first kept the carry-save reductions as modules too, and its layouts stopped in global routing on congestion at the exact path's difference reduction, whose ports carry 10,950 bits. In the second, keeping every buffer of synthesis left a 1.6 ns inverter chain in placement, and releasing the port buffers before global placement let it cut 45 port bits in rf and 19 in bmode, so 10 and 9 jobs were refused, before the buffers were held through it. In the jobs whose RTL leaves values unknown (default branches, and the exact path's unknown picks), those values may take any value, and the table marks these jobs. A claim for the whole netlist rests on combining the jobs, which the tool does not do.
+10. The netlists are proved equal to their RTL job by job, not as a whole. Synthesis and layout keep the nine units of `ill_ste_top` and the peak unit's parts (tree, four operand stages, six comparators, running best, exact path, ring, neighbour and NCC stages, reciprocal square root) as modules, and each netlist is proved in 26 jobs, one for each unit with the other units as black boxes and one for each part (`make signoff`). Every job of both synthesized and both routed netlists is equal. In the jobs whose RTL leaves values unknown (default branches, and the exact path's unknown picks), those values may take any value, and the table marks these jobs. A claim for the whole netlist rests on combining the jobs, which the tool does not do. The exact path's output `accept` is read by nothing in the peak unit, so a timing repair after placement may remove its driver, and the exact path's job is then refused. It kept its driver in both current layouts. Holding the buffers on module-port nets through the whole flow, not only through global placement, should keep it in every layout, but no layout was made with that change.
 11. The gate-level check runs the smoke test only, on the routed and the synthesized netlists, with a stand-in for the peak unit's checker.
 12. The saturations of the record's displacements (`sat(u * D, 20)` and `sat(v, 14)`) cannot act on a legal job. The largest displacements reach about 398,000 and 6,800 in 1/256 units against limits of 524,287 and 8,191, so no test exercises those saturators.
 13. The beamformer is not released. Its layout, the equivalence of its synthesized and routed netlists and its gate-level simulation have not been run.
