@@ -245,6 +245,11 @@ module ill_ste_regs_checker #(
       (job_done && (job_done_outcome == `ILL_OUTCOME_ABORTED)) |=> irq_status[`ILL_IRQ_ABORT])
   else $error("%m: abort cause not set");
 
+  abort_leaves_done_cause :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      (job_done && (job_done_outcome == `ILL_OUTCOME_ABORTED) && !irq_status[`ILL_IRQ_DONE]) |=> !irq_status[`ILL_IRQ_DONE])
+  else $error("%m: abort set the done cause");
+
   reject_cause_set :
   assert property (@(posedge aclk) disable iff (!aresetn)
       (entry_done && (entry_code != `ILL_ENTRY_OK)) |=> irq_status[`ILL_IRQ_REJECT])
