@@ -26,7 +26,7 @@ A level with decimation D = 2^d is made by d half-band stages, each of which fil
 
 One stage maps a sequence x to ``y[m] = sat(floor((sum_{k=0..10} h[k] * x[2m + k - 5] + 256) / 512), 16)``. The first stage's input is the line of input samples, zero outside the frame. Later stages take the previous stage's output as it is, over all integers m, with no masking at the frame edge. The level line is ``A_D[n]`` for ``0 <= n < N_D`` with ``N_D = floor((N + D - 1) / D)``. For D = 1 the level line is the input line. A level sample n depends on input samples ``D n - R_D`` to ``D n + R_D`` with ``R_D = 5 (D - 1)``.
 
-The taps sum to the gain, so a stage passes a constant unchanged. Its response is one half at a quarter of its input rate and zero at half of it, so each stage keeps the band below a quarter of its input rate, which is the band its output can hold. A level at D therefore keeps input content below about ``1 / (2 D)`` cycles per input sample, and on RF whose band lies above that the level has little of the echo to match.
+The taps sum to the gain, so a stage passes a constant unchanged. Its response is one half at a quarter of its input rate and zero at half of it. A level at D therefore passes input content below about ``1 / (3 D)`` cycles per input sample within 1 dB, halves it at ``1 / (2 D)`` and attenuates it by 20 dB or more above about ``2 / (3 D)``. On RF whose band lies above ``1 / (2 D)`` the level has little of the echo to match.
 
 Kernels at a level
 ~~~~~~~~~~~~~~~~~~

@@ -72,7 +72,7 @@ Most tests also run on the bmode build (lines with ``define=ILL_TB_BMODE``).
 Error tests
 -----------
 
-Each error test arms the testbench memory to answer one burst with SLVERR or DECERR, picked at random, and checks the abort as the interface document specifies it. ``COMPLETION`` must show the abort with the response, direction and address of the failing burst, ``STATUS`` must read halted, and the abort cause must be set. ``IRQ_STATUS`` is read after ``COMPLETION`` has shown the abort, because the abort sets both and the cause stays set until it is cleared, whereas a read ahead of ``COMPLETION`` can miss it. A job submitted after ``RESUME`` must then run clean.
+Each error test arms the testbench memory to answer one burst with SLVERR or DECERR, picked at random, and checks the abort as the interface document specifies it. ``COMPLETION`` must show the abort with the response, direction and address of the failing burst, ``STATUS`` must read halted, and the abort cause must be set. The register slave's checker also asserts on every abort that the abort cause is set and that a done cause that was clear stays clear. ``IRQ_STATUS`` is read after ``COMPLETION`` has shown the abort, because the abort sets both and the cause stays set until it is cleared, whereas a read ahead of ``COMPLETION`` can miss it. A job submitted after ``RESUME`` must then run clean.
 
 Every test must reach its case and fails when it does not. All five run on both builds.
 
@@ -107,12 +107,12 @@ Targets
 
 ``accuracy_rtl`` compares the engine's records of three motions of the reference job with the model's double path. ``tracking_rtl`` runs one of six motions per line of the list (up to 40 samples and 3 lines, 2% compression, 20 dB SNR) and prints every kernel that lands more than one sample or one line from the truth. Both tests run on both builds, and ``model_check all`` measures the accuracy and tracking figures of both builds on the model alone, on its own seeds.
 
-The frames of ``accuracy_rtl``, ``tracking_rtl``, ``tracking_rtl_sized`` and the model check's accuracy and tracking measurements come from the model's speckle generator with its default pulse, beam, density and compression, which no test or check changes. Each frame is 128 lines of 2,048 samples. Scatterers lie at uniformly random positions, 0.5 per sample and line, with amplitudes drawn from a unit Gaussian, and frame B holds the same scatterers moved by the case's motion and strain. Each scatterer's echo is a carrier of 0.05 cycles per sample (20 samples a period) under a Gaussian envelope of sigma 10 samples, cut at 4 sigma, and it reaches the neighbouring lines with a Gaussian weight of sigma 1 line, cut at 3.5 lines. White Gaussian noise is added to every sample of both frames, with a standard deviation 20 dB below the RMS of frame A's echo.
+The frames of ``accuracy_rtl``, ``tracking_rtl``, ``tracking_rtl_sized`` and the model check's accuracy and tracking measurements come from the model's speckle generator with its default pulse, beam, scatterer density and 50 dB log compression, which no test or check changes. Each frame is 128 lines of 2,048 samples. Scatterers lie at uniformly random positions, 0.5 per sample and line, with amplitudes drawn from a unit Gaussian, and frame B holds the same scatterers moved by the case's motion and strain. Each scatterer's echo is a carrier of 0.05 cycles per sample (20 samples a period) under a Gaussian envelope of sigma 10 samples, cut at 4 sigma, and it reaches the neighbouring lines with a Gaussian weight of sigma 1 line, cut at 3.5 lines. White Gaussian noise is added to every sample of both frames, with a standard deviation 20 dB below the RMS of frame A's echo.
 
 - rf: the sum of echoes and noise, scaled so that the largest magnitude in either frame is 0.9 of 32,767, and rounded to 16 bits.
-- bmode: the same scatterers with the complex pulse, the carrier's cosine and sine under the same envelope, so the real part is the rf echo. Noise of the same standard deviation is added to each part. The envelope, the magnitude, is divided by the largest envelope in either frame and log-compressed over 50 dB into a byte, ``round(255 * clamp(1 + 20 log10(e) / 50, 0, 1))``, so the largest envelope reads 255 and anything 50 dB below it reads 0.
+- bmode: the echoes of the complex pulse, the carrier's cosine and sine under the same envelope, so the real part is the rf echo of the same frame's scatterers. Noise of the same standard deviation is added to each part. The envelope, the magnitude, is divided by the largest envelope in either frame and log-compressed over 50 dB into a byte, ``round(255 * clamp(1 + 20 log10(e) / 50, 0, 1))``, so the largest envelope reads 255 and anything 50 dB below it reads 0.
 
-The accuracy, tracking and mean strain figures hold for these data. No other carrier, pulse length, beam or scatterer density was measured for them, and no rf sampled more coarsely than 20 samples a period (4 or 8 samples a period, for example). A level at D keeps input content below about 1 / (2 D) cycles per sample (specification, Decimation), so coarser rf needs levels whose decimation keeps its band.
+The accuracy, tracking and mean strain figures hold for these data. No other carrier, pulse length, beam or scatterer density was measured for them, and no rf sampled more coarsely than 20 samples a period (4 or 8 samples a period, for example). A level at D halves input content at 1 / (2 D) cycles per sample and removes most of it above 2 / (3 D) (specification, Decimation), so coarser rf needs levels whose decimation keeps its band.
 
 Every accuracy and tracking figure is measured on an inset grid, on which the true match of every kernel lies inside the frame. A kernel belongs to the inset grid when its centre is at least the largest displacement of the frame pair plus half the largest kernel of any level (in full-rate samples and lines) from every edge of the frame. A kernel whose true match runs past the edge has no correct peak in its search, so its peak is decided by the data at the edge, and the fixed-point and double paths can settle on different coarse centres there. ``tracking_rtl`` places its whole grid by this rule, for 40 samples plus 2% of half the frame axially and 3 lines laterally. ``accuracy_rtl`` keeps the reference grid, which spans the frame, and prints its figures twice: over the kernels of the inset grid, which are the targets, and over the full grid beside them. A full-grid figure is printed as a target line too, so a miss on it is listed like any other. The model check measures its inset figures on the tracking grid and its full-grid figures on the reference grid.
 

@@ -151,7 +151,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Layout: worst setup and hold slack, BC corner | 0 or more | +1341.6 ps and +6.7 ps | +1402.2 ps and +5.9 ps | `make pnr` |
 | Layout: area, utilization and cells after routing | | 142,189 um2, 51%, 579,028 cells and 30 macros | 130,715 um2, 51%, 591,046 cells and 26 macros | `make pnr` |
 | Layout: hold buffers in the routed netlist | | 7,475 | 8,147 | `make pnr` |
-| Layout: clock latency at the ports' reference register, WC and BC corners | | 572 to 599 ps and 332 to 347 ps | 522 to 547 ps and 315 to 330 ps | `make pnr` (the timer on its routed results) |
+| Layout: clock arrival at the ports' reference register on the worst port paths, WC (early) and BC (early to late) | | 572 ps and 325 to 338 ps | 522 ps and 307 to 321 ps | `make pnr` (sign-off report) |
 | Synthesized netlist equal to its RTL, unit by unit and part by part | proved | 26 of 26 jobs equal (9 units and 17 parts of the peak unit, the largest the correlation array, 242,305 cells, in 468 s) | 26 of 26 jobs equal (the correlation array, 245,668 cells, in 298 s) | `make signoff` (`equiv-units-rf`, `equiv-units-bmode`) |
 | Routed netlist equal to its RTL, unit by unit and part by part | proved | 26 of 26 jobs equal (the correlation array, 259,090 cells, in 327 s) | 26 of 26 jobs equal (the correlation array, 257,014 cells, in 1,413 s) | `make signoff` (`equiv-rf`, `equiv-bmode`) |
 | Routed and synthesized netlists, smoke test from unknown values | passes, control outputs known after reset | PASS on both, outputs known on all 3,026 cycles after reset | PASS on both, outputs known on all 3,164 cycles after reset | `make signoff` (`gate-rf`, `gate-bmode`, `gate-synth-rf`, `gate-synth-bmode`) |
@@ -160,11 +160,11 @@ Each figure names the make target that measured it. Targets are the requirements
 | Cover points hit | all | 20 of 20 | | `make coverage` |
 | Formal proofs | | 22 tasks of the engine pass: FIFO, job queue, job start, read requests, DMA abort and tile ownership unbounded, record order bounded to 22 and 15 cycles, and the RAM-backed FIFO at depth 64 bounded to 12 cycles | | `make formal` |
 
-The throughput figures come from a memory that answers reads after 40 cycles and write responses 20 cycles after the last beat, at one beat per cycle with no backpressure. The bmode jobs use a mean window of 64 samples. Every record of every test matches the model bit for bit. In the model check, the double path uses the same geometry and integer peak search as the fixed-point path, with NCC and fits in double precision. Accuracy and tracking targets are judged on an inset grid on which every kernel's true match lies inside the frame, and the full-grid figures are printed beside them (doc/verification.rst, Targets). The accuracy, tracking and mean strain figures are measured on frames of 128 lines by 2,048 samples from the model's speckle generator: 0.5 scatterers per sample and line with Gaussian amplitudes, a carrier of 0.05 cycles per sample (20 samples a period) under a Gaussian envelope of sigma 10 samples, a lateral beam of Gaussian sigma 1 line, and white noise 20 dB below the RMS of frame A's echo. The rf frames hold that signal as 16-bit samples. The bmode frames hold the magnitude of the complex echo of the same scatterers, whose real part is the rf echo, log-compressed over 50 dB into bytes. No other pulse, beam or density was measured, and no rf sampled more coarsely (4 or 8 samples a period, for example). A level at decimation D keeps input content below about 1/(2D) cycles per sample (doc/specification.rst, Decimation), so such rf needs levels whose decimation keeps its band.
+The throughput figures come from a memory that answers reads after 40 cycles and write responses 20 cycles after the last beat, at one beat per cycle with no backpressure. The bmode jobs use a mean window of 64 samples. Every record of every test matches the model bit for bit. In the model check, the double path uses the same geometry and integer peak search as the fixed-point path, with NCC and fits in double precision. Accuracy and tracking targets are judged on an inset grid on which every kernel's true match lies inside the frame, and the full-grid figures are printed beside them (doc/verification.rst, Targets). The accuracy, tracking and mean strain figures are measured on frames of 128 lines by 2,048 samples from the model's speckle generator: 0.5 scatterers per sample and line with Gaussian amplitudes, a carrier of 0.05 cycles per sample (20 samples a period) under a Gaussian envelope of sigma 10 samples, a lateral beam of Gaussian sigma 1 line, and white noise 20 dB below the RMS of frame A's echo. The rf frames hold that signal as 16-bit samples. The bmode frames hold the magnitude of the complex echo, whose real part is the rf echo and whose imaginary part carries the carrier's sine under the same envelope, with noise on each part, log-compressed over 50 dB into bytes. No other pulse, beam or density was measured, and no rf sampled more coarsely (4 or 8 samples a period, for example). A level at decimation D halves input content at 1/(2D) cycles per sample and removes most of it above 2/(3D) (doc/specification.rst, Decimation), so such rf needs levels whose decimation keeps its band.
 
-The array is synthesized and laid out at full size (16 lanes of 16 multipliers) with the real macros: 12 fakeram7_256x256 tile buffers, 8 fakeram7_2048x39 field RAMs (4 in bmode) and 10 register files. Place and route runs at full size from the same config and SDC, so no layout at a reduced multiplier count exists. Two hooks of the layout config move each macro sideways by at most 24 nm, so that the pin column of every register file lies halfway between two M5 tracks, and keep M5 off the strip just inside each pin edge. Without them the router left 304 violations in rf and 849 in bmode at the pins of the peak unit's register files. The hold repair inserts 7,475 buffers in rf and 8,147 in bmode, nearly all inside the units (236 and 253 in the top level), and the macros' timing libraries have one view for both corners. Synthesis keeps each unit with the ports of its RTL, so the synthesized netlist can be proved unit by unit.
+The array is synthesized and laid out at full size (16 lanes of 16 multipliers) with the real macros: 12 fakeram7_256x256 tile buffers, 8 fakeram7_2048x39 field RAMs (4 in bmode) and 10 register files. Place and route runs at full size from the same config and SDC, so no layout at a reduced multiplier count exists. Two hooks of the layout config move each macro sideways by at most 24 nm, so that the pin column of every register file lies halfway between two M5 tracks, and keep M5 off the strip just inside each pin edge. Without them the router left 304 violations in rf and 849 in bmode at the pins of the peak unit's register files. The hold buffers of the table sit nearly all inside the units (236 in rf and 253 in bmode in the top level), and the macros' timing libraries have one view for both corners. Synthesis keeps each unit with the ports of its RTL, so the synthesized netlist can be proved unit by unit.
 
-Synthesis and layout are timed with the same margins and port loads (`syn/ill_ste.sdc` and `syn/ill_ste_pnr.sdc`): a setup uncertainty of 60 ps, a hold uncertainty of 20 ps, a BUFx2 driving every input and 4 fF on every output. Every port has a budget of 500 ps at most, and at least 30 ps on an input and -25 ps on an output. The registers that drive and capture the ports hang on the engine's clock tree, so in layout the budgets count from the clock at the register slave's `ar_ready` register, which the tree reaches 572 to 599 ps after the `aclk` pin at WC in rf (the row above gives both corners and builds). Before the tree is built, and in synthesis, they count from the ideal edge at the registers. Every slack above includes these margins.
+Synthesis and layout are timed with the same margins and port loads (`syn/ill_ste.sdc` and `syn/ill_ste_pnr.sdc`): a setup uncertainty of 60 ps, a hold uncertainty of 20 ps, a BUFx2 driving every input and 4 fF on every output. Every port has a budget of 500 ps at most, and at least 30 ps on an input and -25 ps on an output. The registers that drive and capture the ports hang on the engine's clock tree, so in layout the budgets count from the clock at the register slave's `ar_ready` register, which the tree reaches more than half a nanosecond after the `aclk` pin at WC (the table gives its arrival at both corners). Before the tree is built, and in synthesis, they count from the ideal edge at the registers. Every slack above includes these margins.
 
 ### Beamformer
 
@@ -196,7 +196,7 @@ Each line gives the issue and its reason. Tests marked `# known:` in the test li
 3. `strain_windows` on the bmode build (seed 370, listed as known) fails in 11 of its 15 jobs with a zeroed band, worst 1.36 points at W 31. The mean window spreads each zero band of frame A into the kernels beside it, which are then no longer near zero energy, pass the NCC mask and carry displacement errors of about 25 samples. Jobs without a band stay within 0.06 points, and every record matches the model.
 4. Peak unit speed on near ties: a near tie holds the search for 8 cycles, so data on which nearly every comparison is a near tie runs at up to 3.1 cycles per lag on rows of full groups and up to 18 cycles per lag with one lag a row, against 0.25 with no near tie. In `near_ties` the one-lag-a-row rf job measures 17.6 cycles per lag over the peak unit's span and 18.16 by `JOB_CYCLES`, which also counts the first fill and the record writes. Rows of a single group stall for about 10 cycles each on the decision latency. Results stay exact.
 5. bmode mean window of 256 samples: each fetched line spends 32 cycles in the mean stage before its first output, so at D = 1 the fills no longer hide behind compute (the bmode reference job at M = 256 took 791,693 cycles and 95.4% busy in a run before the last change to the mean stage). A fill also waits for the mean stage to be idle. The mean stage's 2,048-bit delay line is built from flip-flops.
-6. Synthesis misses the clock in rf by 56.5 ps at 21 endpoints, on the correlation array's energy lane sums, once the 60 ps setup uncertainty is charged, and meets it by +24.8 ps in bmode (`make synth`). Its timing before layout takes the clock as ideal and estimates wires by fan-out, and the layouts meet setup at the WC corner by +264.8 ps and +424.8 ps. After layout the worst hold slack at the BC corner is +6.7 ps in rf and +5.9 ps in bmode beyond the 20 ps hold uncertainty (`make pnr`).
+6. Synthesis misses the clock in rf by 56.5 ps at 21 endpoints, most of them the correlation array's energy lane sums, once the 60 ps setup uncertainty is charged (`make synth`). Its timing before layout takes the clock as ideal and estimates wires by fan-out, and both layouts meet setup and hold at both corners with that uncertainty (`make pnr`). The smallest margin after layout is hold at the BC corner, a few picoseconds beyond the 20 ps hold uncertainty in both builds.
 7. The record-order proofs are bounded (22 cycles for the strain estimator and 15 for the record writer, columns of up to 3 kernels), the RAM-backed FIFO with the real wrapper at a depth of 64 is proved for 12 cycles (unbounded at depths 4 and 8 with a model of the wrapper), the progress proof covers only the start of a job, and the tile ownership proof models the kernel descriptor stage and the pyramid writer by their rules. Simulation checks the same properties in every test.
 8. The simulator and Verilator draw different random streams from one seed, so a seed does not reproduce the same case in both. `accuracy_rtl` draws the frames of its second and third cases after the first job completes, so its data changes when the engine's cycle counts change.
 9. The DMA read splitter wraps above 16,384 bytes per line, the specification's limit, which the sequencer never exceeds.
