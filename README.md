@@ -152,8 +152,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Layout: area, utilization and cells after routing | | 142,189 um2, 51%, 579,028 cells and 30 macros | 130,715 um2, 51%, 591,046 cells and 26 macros | `make pnr` |
 | Layout: hold buffers in the routed netlist | | 7,475 | 8,147 | `make pnr` |
 | Layout: clock arrival at the ports' reference register on the worst port paths, WC (early) and BC (early to late) | | 572 ps and 325 to 338 ps | 522 ps and 307 to 321 ps | `make pnr` (sign-off report) |
-| Synthesized netlist equal to its RTL, unit by unit and part by part | proved | 26 of 26 jobs equal (9 units and 17 parts of the peak unit, the largest the correlation array, 242,305 cells, in 468 s) | 26 of 26 jobs equal (the correlation array, 245,668 cells, in 298 s) | `make signoff` (`equiv-units-rf`, `equiv-units-bmode`) |
-| Routed netlist equal to its RTL, unit by unit and part by part | proved | 26 of 26 jobs equal (the correlation array, 259,090 cells, in 327 s) | 26 of 26 jobs equal (the correlation array, 257,014 cells, in 1,413 s) | `make signoff` (`equiv-rf`, `equiv-bmode`) |
+| Synthesized netlist equal to its RTL, unit by unit and part by part | proved | 26 of 26 jobs equal (9 units and 17 parts of the peak unit, the largest the correlation array, 242,305 cells, in 389 s) | 26 of 26 jobs equal (the correlation array, 245,668 cells, in 346 s) | `make signoff` (`equiv-units-rf`, `equiv-units-bmode`) |
+| Routed netlist equal to its RTL, unit by unit and part by part | proved | 26 of 26 jobs equal (the correlation array, 259,090 cells, in 303 s) | 26 of 26 jobs equal (the correlation array, 257,014 cells, in 784 s) | `make signoff` (`equiv-rf`, `equiv-bmode`) |
 | Routed and synthesized netlists, smoke test from unknown values | passes, control outputs known after reset | PASS on both, outputs known on all 3,026 cycles after reset | PASS on both, outputs known on all 3,164 cycles after reset | `make signoff` (`gate-rf`, `gate-bmode`, `gate-synth-rf`, `gate-synth-bmode`) |
 | Mutants caught | all, at most two waived | 28 of 30 killed by their tests, 2 proved equivalent with eqy (m06 and m14), 0 not killed | | `make mutants` |
 | RTL line and branch coverage, both builds together | 90% | 99.8% of lines, 99.4% of branches, no exclusions | | `make coverage` |
